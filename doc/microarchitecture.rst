@@ -1,0 +1,290 @@
+.. ============================================================================
+.. microarchitecture.rst : units, their boundaries and their pipelines
+.. ============================================================================
+
+==================================
+Anchoveta-OSEM Microarchitecture
+==================================
+
+1 Units
+=======
+
+The kernel is built from the units below, each a module with the prefix ao_
+in a file of its own. Formats and codes shared between units live in
+``rtl/include/ao_defs.vh`` and the size configurations in
+``rtl/include/ao_size_*.vh``. The numerics that every unit implements are
+those of the interface specification, section 6.
+
+.. table:: Units
+
+   ============== ============== ====================================================
+   Module         Signal prefix  Job
+   ============== ============== ====================================================
+   ao_recon       (top)          recon build top, bank RAMs and port muxes
+   ao_sens        (top)          sens build top
+   ao_screen      scr\_          CRC, sequence, reject classes, markers
+   ao_setup       set\_          endpoint tables, slopes, clip, ray record
+   ao_control     ctl\_          state machine, barrier, dispatch, drain
+   ao_lane        lan\_          steppers, TOF table, slots, forward sums, increments
+   ao_stepper     stp\_          one Joseph stepper (forward or backward)
+   ao_arbiter     arb\_          per-lane per-bank queues, matching, request crossbar
+   ao_return      ret\_          image read return crossbar
+   ao_ratio       rat\_          expected count, floor, reciprocal, scale
+   ao_rmw         rmw\_          accumulator bank with read-modify-write
+   ao_sweep       swp\_          update sweep, clear and flush
+   ao_hostmem     hm\_           AXI4 image and accumulator access
+   ao_regs        reg\_          AXI4-Lite registers, counters, table writes
+   ao_recip       rcp\_          table-seeded Newton reciprocal
+   ao_fnorm       fn\_           float normalization
+   ao_fmul        fm\_           float multiply
+   ao_ram_1r1w    ram\_          1R1W RAM wrapper
+   ao_reset_sync  rst\_          reset synchronizer
+   ============== ============== ====================================================
+
+2 Conventions
+=============
+
+* Clock ``clk`` and synchronized active-low reset ``rst_n`` on every unit. The
+  top's ``aresetn`` only feeds ``ao_reset_sync``. Flops are reset
+  asynchronously: ``always @(posedge clk or negedge rst_n)``.
+* Every valid, state and counter flop is reset. Data flops that are qualified
+  by a valid are not.
+* Ports between units carry the prefix of the driving unit. Registers inside a
+  pipeline carry a stage suffix (``_s1``, ``_s2``) counted from the unit's
+  input.
+* Per-lane and per-bank buses are flattened, element k in bits
+  (k+1)W-1:kW.
+* A pipeline that cannot stall takes input only when its output buffer has
+  room for everything already in flight (credit counting), so arithmetic
+  blocks have no enable.
+* Parameters: NX, NY, NZ, LANES, BANKS, RAM_LATENCY, QUEUE_DEPTH, MATCH_ITER,
+  SENS (0 recon, 1 sens). Derived: NVOX = NX NY NZ, BANK_AW =
+  clog2(NVOX / BANKS), LANE_W = clog2(LANES), BANK_W = clog2(BANKS).
+
+3 Memory organization
+=====================
+
+Voxel (x, y, z) with linear index v = x + NX (y + NY z) lives in bank
+(x + 2y + 4z) mod BANKS at word v / BANKS. The four corners of a step then
+fall in four different banks when BANKS is 16. Sixteen voxels consecutive in
+x starting at a multiple of 16 share word v / 16 in all sixteen banks, so a
+stream beat is one word address in every bank, with voxel j of the beat in
+bank (j + 2y + 4z) mod 16. Image banks are 16 bits wide and accumulator banks
+32 bits wide, both NVOX / BANKS deep.
+
+The image banks are read by the arbiter in RUN and DRAIN, by the sweep in
+SWEEP and by the host port in IDLE, and written by the sweep and the host
+port. The accumulator banks sit inside ``ao_rmw``, which owns them in RUN and
+DRAIN and hands its direct port to the sweep in SWEEP and CLEAR and to the
+host port in IDLE. The top selects each bank port by ``ctl_state``.
+
+4 Unit boundaries
+=================
+
+4.1 Screen to setup
+-------------------
+
+.. table:: ao_screen outputs
+
+   ======================= ======= =================================================
+   Signal                  Width   Meaning
+   ======================= ======= =================================================
+   scr_valid               1       word for setup (accepted event or subset marker)
+   set_ready (in)          1       setup takes it
+   scr_marker              1       subset-end marker
+   scr_marker_bad          1       marker index differs from SUBSET_NEXT
+   scr_ring_a, scr_ring_b  7       rings
+   scr_index_a, _b         10      in-ring indices
+   scr_tof                 10      signed TOF bin
+   scr_mult, scr_add       24      event factors
+   scr_time_valid          1       time mark taken
+   scr_time                48      its time
+   scr_cnt_add             8 x 12  counter increments, counters 0 to 11 and 20
+   scr_seeded              1       STATUS.SEQ_SEEDED
+   scr_busy                1       output register holds a word
+   ======================= ======= =================================================
+
+Inputs: ``s_axis_event_*``, ``ctl_take`` (state is RUN and CTRL.RUN is one),
+``ctl_barrier_open`` (pulse, reopens after a sweep), and the registers
+RING_COUNT, CRYSTALS_PER_RING, NEAR_MIN, TOF_LIMIT, GATE_MASK, RESYNC_LENGTH,
+SUBSET_NEXT and the RESYNC pulse. tready is ``ctl_take`` and not barrier and
+room in the output register.
+
+4.2 Setup to control
+--------------------
+
+The setup reads the in-ring table (a 1R1W RAM, two reads an event) and the
+ring table (flops), takes one event every two cycles or better and emits one
+record for each event with a non-empty range and each marker, in order.
+Events with an empty range are dropped and counted.
+
+.. table:: ao_setup outputs
+
+   ======================= ========== ==============================================
+   Signal                  Width      Meaning
+   ======================= ========== ==============================================
+   set_ready               1          takes scr_* this cycle
+   set_valid               1          record or marker valid
+   ctl_ready (in)          1          dispatch takes it
+   set_marker              1          the entry is a subset-end marker
+   set_marker_bad          1          with a wrong subset index
+   set_rec                 AO_REC_W   ray record (ao_defs.vh AO_REC_*)
+   set_empty_pulse         1          EMPTY_RANGE increment
+   set_busy                1          anything in the pipeline or output buffer
+   ======================= ========== ==============================================
+
+Table write bus (from ao_regs, also to the lanes): ``reg_tbl_wr``,
+``reg_tbl_sel`` (AO_TBL_*), ``reg_tbl_addr`` (10 bits, entry index),
+``reg_tbl_data`` (32 bits).
+
+4.3 Control
+-----------
+
+.. table:: ao_control outputs
+
+   ======================= ========== ==============================================
+   Signal                  Width      Meaning
+   ======================= ========== ==============================================
+   ctl_state               3          AO_ST_*
+   ctl_take                1          screen may take words
+   ctl_barrier_open        1          pulse on entry to RUN
+   ctl_ready               1          to setup
+   ctl_rec_valid           LANES      one-hot, record offered to lane l
+   ctl_rec                 AO_REC_W   record, shared by all lanes
+   ctl_sweep_start         1          pulse, with ctl_sweep_mode
+   ctl_sweep_mode          2          AO_SWEEP_UPDATE, _PASS or _CLEAR
+   ctl_flush_go            1          a pending flush may be served
+   ctl_clear_ack           1          pulse, CLEAR_ACC taken
+   ctl_run_clear           1          pulse, hardware clears CTRL.RUN
+   ctl_subset_next         1          pulse, SUBSET_NEXT advances
+   ctl_subset_err          1          pulse, subset index error
+   ======================= ========== ==============================================
+
+Inputs: ``reg_run``, ``reg_clear_pending``, ``reg_flush_pending``,
+``hm_burst_open``, ``set_*``, ``lan_rec_ready``, ``lan_idle``, ``arb_idle``
+(both sides), ``rat_idle``, ``rmw_idle`` (all banks), ``scr_busy``,
+``set_busy``, ``swp_done``, ``swp_frame_err``, ``swp_flush_done``,
+``rmw_dirty``.
+
+4.4 Lanes and arbiter
+---------------------
+
+A lane has four ports on each side, port p serving the banks with b mod 4 =
+p. It pushes at most four corners a cycle, never two into one bank. A push
+into a queue is allowed when that queue's registered full flag is low, and
+the arbiter takes every push it is offered.
+
+.. table:: ao_lane ports
+
+   ======================= ===================== ===================================
+   Signal                  Width                 Meaning
+   ======================= ===================== ===================================
+   lan_rec_ready           1                     a slot is free
+   lan_idle                1                     no slot in use, pipelines empty
+   lan_img_valid           4                     forward corner pushes
+   lan_img_bank            4 x BANK_W            bank of each push
+   lan_img_entry           4 x (BANK_AW+25+2)    {addr, weight, tag}
+   arb_img_full (in)       BANKS                 this lane's image queues full
+   ret_valid (in)          4                     image return per port
+   ret_entry (in)          4 x (25+2+16)         {weight, tag, voxel}
+   lan_rat_valid           1                     forward sum complete
+   rat_grant (in)          1                     ratio unit took it
+   lan_rat_entry           2+48+24+24+17         {tag, fsum, mult, add, len}
+   rat_ret_valid (in)      1                     scale for this lane
+   rat_ret_entry (in)      2+25+6                {tag, mant, shift}
+   lan_acc_valid           4                     backward increment pushes
+   lan_acc_bank            4 x BANK_W
+   lan_acc_entry           4 x (BANK_AW+32)      {addr, inc}
+   arb_acc_full (in)       BANKS                 this lane's accumulator queues full
+   ======================= ===================== ===================================
+
+Other lane inputs: ``ctl_rec_valid[l]``, ``ctl_rec``, the table write bus
+(TOF table), ``reg_tof_en`` and, in the sens build, ``reg_acc_frac``.
+
+``ao_arbiter`` is instantiated once per side with a payload width. Its inputs
+are every lane's pushes (LANES x 4 valid, bank and payload) and its outputs
+are the full flags (LANES x BANKS), one matched request per bank
+(``arb_bank_valid``, ``arb_bank_lane``, ``arb_bank_payload``) and
+``arb_idle``. The payload starts with the word address in its low BANK_AW
+bits. ``ao_return`` delays the image side's matches by RAM_LATENCY and steers
+each bank's read data, weight and tag to port (b mod 4) of the matched lane.
+
+4.5 Ratio unit
+--------------
+
+``ao_ratio`` takes ``lan_rat_valid`` and ``lan_rat_entry`` of every lane,
+grants one a cycle in rotating order (``rat_grant``), and after a fixed
+latency broadcasts ``rat_ret_valid``, ``rat_ret_lane`` and ``rat_ret_entry``.
+It is never stalled. It also drives ``rat_clamp_pulse`` and ``rat_idle``.
+Registers: IMG_FRAC, ACC_FRAC, FLOOR.
+
+4.6 Accumulator banks
+---------------------
+
+.. table:: ao_rmw ports
+
+   ======================= ========== ==============================================
+   Signal                  Width      Meaning
+   ======================= ========== ==============================================
+   arb_bank_valid (in)     1          increment
+   arb_bank_payload (in)   BANK_AW+32 {inc, addr}
+   dir_sel (in)            1          direct port owns the RAM
+   dir_rd_en, dir_rd_addr  1, BANK_AW direct read
+   dir_wr_en, dir_wr_addr  1, BANK_AW direct write
+   dir_wr_data, dir_wr_mask 32, 32    data and bit mask
+   rmw_rd_data             32         read data, RAM_LATENCY after dir_rd_en
+   rmw_sat_pulse           1          a voxel reached 2^32 - 1
+   rmw_inc_pulse           1          an increment was written
+   rmw_idle                1          pipeline empty
+   ======================= ========== ==============================================
+
+4.7 Sweep and host port
+-----------------------
+
+``ao_sweep`` and ``ao_hostmem`` each drive sixteen image bank ports
+(``*_img_rd_en``, ``_rd_addr``, ``_wr_en``, ``_wr_addr``, ``_wr_data``,
+``_wr_mask``) and sixteen accumulator direct ports (the same, 32 bits wide)
+and read ``img_rd_data`` and ``rmw_rd_data``. The sweep is started by
+``ctl_sweep_start`` and answers ``swp_done``, ``swp_frame_err``,
+``swp_update_sat_add`` (0 to 16 a cycle), ``swp_flush_done`` and
+``swp_flushing``. The host port serves bursts when ``ctl_state`` is IDLE and
+no command is pending (``ctl_cmd_pending``), and drives ``hm_burst_open``
+and ``hm_acc_write_nonzero``.
+
+4.8 Registers
+-------------
+
+``ao_regs`` takes ``cnt_add`` (AO_CNT_COUNT x 8 bits, counter n in bits
+8n+7:8n), the status inputs and the sticky set pulses, and drives every
+configuration register (``reg_*``), the commands (``reg_run``,
+``reg_clear_pending``, ``reg_flush_pending``, ``reg_cnt_clear``,
+``reg_resync``), the table write bus and ``irq``.
+
+5 Shared arithmetic
+===================
+
+.. table:: Shared arithmetic blocks
+
+   ============ ================ ========= ===========================================
+   Module       Latency          Ports     Function
+   ============ ================ ========= ===========================================
+   ao_fnorm     AO_FNORM_LATENCY fn_value  norm() of an IN_W-bit unsigned value, out
+                                           fn_mant (25), fn_exp (10, signed), fn_zero
+   ao_fmul      AO_FMUL_LATENCY  a, b      mul() of two floats, out mant, exp, zero
+   ao_recip     AO_RECIP_LATENCY mant, exp recip() of a nonzero float
+   ============ ================ ========= ===========================================
+
+All three are pure pipelines without valid or enable. The caller delays its
+own valid and sideband by the stated latency.
+
+6 RAM wrapper
+=============
+
+``ao_ram_1r1w`` has parameters WIDTH, DEPTH and LATENCY (1 or 2) and ports
+``ram_rd_en``, ``ram_rd_addr``, ``ram_rd_data``, ``ram_wr_en``,
+``ram_wr_addr``, ``ram_wr_data`` and ``ram_wr_mask`` (one bit per data bit).
+Read data appears LATENCY cycles after ``ram_rd_en`` and holds until the next
+read. A read and a write to one address in the same cycle return the old
+data. Arrays of 4,096 bits or less are flops. Larger arrays are tiled from
+the PDK's 1R1W register-file macros when ``AO_USE_MACROS`` is defined, and
+are a behavioral array otherwise.
