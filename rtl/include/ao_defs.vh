@@ -1,8 +1,6 @@
 // =============================================================================
 // ao_defs.vh : shared fields, formats, codes and addresses
 // =============================================================================
-`ifndef AO_DEFS_VH
-`define AO_DEFS_VH
 
 // -----------------------------------------------------------------------------
 // Fixed crystal geometry and stream widths
@@ -252,5 +250,3 @@ localparam [1:0] AO_TBL_TOF            = 2'd0;
 localparam [1:0] AO_TBL_INRING_X       = 2'd1;
 localparam [1:0] AO_TBL_INRING_Y       = 2'd2;
 localparam [1:0] AO_TBL_RING           = 2'd3;
-
-`endif

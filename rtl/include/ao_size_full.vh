@@ -1,8 +1,6 @@
 // =============================================================================
 // ao_size_full.vh : full size configuration
 // =============================================================================
-`ifndef AO_SIZE_VH
-`define AO_SIZE_VH
 localparam integer CFG_NX              = 128;
 localparam integer CFG_NY              = 128;
 localparam integer CFG_NZ              = 96;
@@ -12,4 +10,3 @@ localparam integer CFG_RAM_LATENCY     = 2;
 localparam integer CFG_QUEUE_DEPTH     = 4;
 localparam integer CFG_MATCH_ITER      = 2;
 localparam integer CFG_TOF_ENTRIES     = 128;
-`endif
