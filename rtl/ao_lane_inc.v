@@ -1,0 +1,206 @@
+// =============================================================================
+// ao_lane_inc.v : backprojection increment from weight and scale
+// =============================================================================
+module ao_lane_inc #(
+    parameter integer BANK_W  = 4,
+    parameter integer BANK_AW = 10
+) (
+    clk,
+    rst_n,
+    inc_in_valid,
+    inc_in_tag,
+    inc_in_last,
+    inc_in_mask,
+    inc_in_bank,
+    inc_in_addr,
+    inc_in_weight,
+    inc_mant,
+    inc_shift,
+    inc_out_valid,
+    inc_out_tag,
+    inc_out_last,
+    inc_out_mask,
+    inc_out_bank,
+    inc_out_addr,
+    inc_out_value
+);
+
+  // Read the shared header afresh past its guard, so that every module has
+  // its own copy of the constants. Most of them go unused here.
+  `undef AO_DEFS_VH
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ao_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire inc_in_valid;
+  input wire [AO_TAG_W-1:0] inc_in_tag;
+  input wire inc_in_last;
+  input wire [AO_PORTS-1:0] inc_in_mask;
+  input wire [AO_PORTS*BANK_W-1:0] inc_in_bank;
+  input wire [AO_PORTS*BANK_AW-1:0] inc_in_addr;
+  input wire [AO_PORTS*AO_WEIGHT_W-1:0] inc_in_weight;
+  input wire [AO_MANT_W-1:0] inc_mant;
+  input wire [AO_SHIFT_W-1:0] inc_shift;
+  output wire inc_out_valid;
+  output wire [AO_TAG_W-1:0] inc_out_tag;
+  output wire inc_out_last;
+  output wire [AO_PORTS-1:0] inc_out_mask;
+  output wire [AO_PORTS*BANK_W-1:0] inc_out_bank;
+  output wire [AO_PORTS*BANK_AW-1:0] inc_out_addr;
+  output wire [AO_PORTS*AO_ACC_W-1:0] inc_out_value;
+
+  // -----------------------------------------------------------------------------
+  // Constants
+  // -----------------------------------------------------------------------------
+  localparam integer CORNERS = AO_PORTS;
+  localparam integer MANT_LO_W = 13;
+  localparam integer MANT_HI_W = AO_MANT_W - MANT_LO_W;
+  localparam integer INC_W = 50;
+  localparam [AO_SHIFT_W-1:0] SHIFT_ZERO = 6'd50;
+  localparam [AO_ACC_W-1:0] INC_MAX = {AO_ACC_W{1'b1}};
+
+  integer                                        corner;
+
+  // -----------------------------------------------------------------------------
+  // Increment stage 1: partial products of W x M
+  // -----------------------------------------------------------------------------
+  reg                                            valid_b1;
+  reg     [                        AO_TAG_W-1:0] tag_b1;
+  reg                                            last_b1;
+  reg     [                        AO_PORTS-1:0] mask_b1;
+  reg     [                 AO_PORTS*BANK_W-1:0] bank_b1;
+  reg     [                AO_PORTS*BANK_AW-1:0] addr_b1;
+  reg     [AO_PORTS*(AO_WEIGHT_W+MANT_LO_W)-1:0] prod_lo_b1;
+  reg     [AO_PORTS*(AO_WEIGHT_W+MANT_HI_W)-1:0] prod_hi_b1;
+  reg     [                      AO_SHIFT_W-1:0] shift_b1;
+  reg                                            zero_b1;
+
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b1 <= 1'b0;
+    end else begin
+      valid_b1 <= inc_in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_b1   <= inc_in_tag;
+    last_b1  <= inc_in_last;
+    mask_b1  <= inc_in_mask;
+    bank_b1  <= inc_in_bank;
+    addr_b1  <= inc_in_addr;
+    shift_b1 <= inc_shift;
+    zero_b1  <= (inc_shift >= SHIFT_ZERO);
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      prod_lo_b1[corner*(AO_WEIGHT_W+MANT_LO_W)+:(AO_WEIGHT_W+MANT_LO_W)] <=
+          inc_in_weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * inc_mant[0+:MANT_LO_W];
+      prod_hi_b1[corner*(AO_WEIGHT_W+MANT_HI_W)+:(AO_WEIGHT_W+MANT_HI_W)] <=
+          inc_in_weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * inc_mant[MANT_LO_W+:MANT_HI_W];
+    end
+  end
+
+  // -----------------------------------------------------------------------------
+  // Increment stage 2: product and rounding bias
+  // -----------------------------------------------------------------------------
+  reg valid_b2;
+  reg [AO_TAG_W-1:0] tag_b2;
+  reg last_b2;
+  reg [AO_PORTS-1:0] mask_b2;
+  reg [AO_PORTS*BANK_W-1:0] bank_b2;
+  reg [AO_PORTS*BANK_AW-1:0] addr_b2;
+  reg [AO_PORTS*INC_W-1:0] sum_b2;
+  reg [AO_SHIFT_W-1:0] shift_b2;
+  reg zero_b2;
+
+  // Shifts of 50 and more give zero for every product, so the bias stays in 50 bits.
+  wire [INC_W-1:0] round_bias = ((shift_b1 == {AO_SHIFT_W{1'b0}}) || zero_b1) ? {INC_W{1'b0}} :
+      ({{(INC_W - 1) {1'b0}}, 1'b1} << (shift_b1 - 1'b1));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b2 <= 1'b0;
+    end else begin
+      valid_b2 <= valid_b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_b2   <= tag_b1;
+    last_b2  <= last_b1;
+    mask_b2  <= mask_b1;
+    bank_b2  <= bank_b1;
+    addr_b2  <= addr_b1;
+    shift_b2 <= shift_b1;
+    zero_b2  <= zero_b1;
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      sum_b2[corner*INC_W+:INC_W] <=
+          {{(INC_W - AO_WEIGHT_W - MANT_LO_W) {1'b0}},
+           prod_lo_b1[corner*(AO_WEIGHT_W+MANT_LO_W)+:(AO_WEIGHT_W+MANT_LO_W)]} +
+          {prod_hi_b1[corner*(AO_WEIGHT_W+MANT_HI_W)+:(AO_WEIGHT_W+MANT_HI_W)], {MANT_LO_W{1'b0}}} +
+          round_bias;
+    end
+  end
+
+  // -----------------------------------------------------------------------------
+  // Increment stage 3: shift and saturate
+  // -----------------------------------------------------------------------------
+  reg                         valid_b3;
+  reg [         AO_TAG_W-1:0] tag_b3;
+  reg                         last_b3;
+  reg [         AO_PORTS-1:0] mask_b3;
+  reg [  AO_PORTS*BANK_W-1:0] bank_b3;
+  reg [ AO_PORTS*BANK_AW-1:0] addr_b3;
+  reg [AO_PORTS*AO_ACC_W-1:0] inc_b3;
+
+  reg [            INC_W-1:0] inc_shifted;
+  reg [         AO_ACC_W-1:0] inc_value;
+  reg [         AO_PORTS-1:0] inc_mask;
+  reg [AO_PORTS*AO_ACC_W-1:0] inc_all;
+
+  always @(*) begin
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      inc_shifted = sum_b2[corner*INC_W+:INC_W] >> shift_b2;
+      if (zero_b2) begin
+        inc_value = {AO_ACC_W{1'b0}};
+      end else if (|inc_shifted[INC_W-1:AO_ACC_W]) begin
+        inc_value = INC_MAX;
+      end else begin
+        inc_value = inc_shifted[AO_ACC_W-1:0];
+      end
+      inc_all[corner*AO_ACC_W+:AO_ACC_W] = inc_value;
+      inc_mask[corner] = mask_b2[corner] && (|inc_value);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b3 <= 1'b0;
+    end else begin
+      valid_b3 <= valid_b2;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_b3  <= tag_b2;
+    last_b3 <= last_b2;
+    mask_b3 <= inc_mask;
+    bank_b3 <= bank_b2;
+    addr_b3 <= addr_b2;
+    inc_b3  <= inc_all;
+  end
+
+  // -----------------------------------------------------------------------------
+  // Outputs
+  // -----------------------------------------------------------------------------
+  assign inc_out_valid = valid_b3;
+  assign inc_out_tag   = tag_b3;
+  assign inc_out_last  = last_b3;
+  assign inc_out_mask  = mask_b3;
+  assign inc_out_bank  = bank_b3;
+  assign inc_out_addr  = addr_b3;
+  assign inc_out_value = inc_b3;
+
+endmodule

@@ -1,0 +1,446 @@
+// =============================================================================
+// ao_stepper.v : Joseph ray stepper with TOF and corner weights
+// =============================================================================
+module ao_stepper #(
+    parameter integer NX      = 32,
+    parameter integer NY      = 32,
+    parameter integer NZ      = 16,
+    parameter integer BANKS   = 16,
+    parameter integer BANK_W  = $clog2(BANKS),
+    parameter integer BANK_AW = $clog2(NX * NY * NZ / BANKS)
+) (
+    clk,
+    rst_n,
+    stp_start,
+    stp_rec,
+    stp_tag,
+    stp_go,
+    stp_tof_en,
+    stp_ready,
+    stp_issue,
+    stp_busy,
+    stp_tof_index,
+    stp_tof_value,
+    stp_tof_chord,
+    stp_out_valid,
+    stp_out_tag,
+    stp_out_last,
+    stp_out_mask,
+    stp_out_bank,
+    stp_out_addr,
+    stp_out_weight
+);
+
+  // Read the shared header afresh past its guard, so that every module has
+  // its own copy of the constants. Most of them go unused here.
+  `undef AO_DEFS_VH
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ao_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire stp_start;
+  input wire [AO_REC_W-1:0] stp_rec;
+  input wire [AO_TAG_W-1:0] stp_tag;
+  input wire stp_go;
+  input wire stp_tof_en;
+  output wire stp_ready;
+  output wire stp_issue;
+  output wire stp_busy;
+  output wire [6:0] stp_tof_index;
+  input wire [AO_TOF_VALUE_W-1:0] stp_tof_value;
+  input wire [AO_TOF_CHORD_W-1:0] stp_tof_chord;
+  output wire stp_out_valid;
+  output wire [AO_TAG_W-1:0] stp_out_tag;
+  output wire stp_out_last;
+  output wire [AO_PORTS-1:0] stp_out_mask;
+  output wire [AO_PORTS*BANK_W-1:0] stp_out_bank;
+  output wire [AO_PORTS*BANK_AW-1:0] stp_out_addr;
+  output wire [AO_PORTS*AO_WEIGHT_W-1:0] stp_out_weight;
+
+  // -----------------------------------------------------------------------------
+  // Widths and constants
+  // -----------------------------------------------------------------------------
+  localparam integer CORNERS = AO_PORTS;
+  localparam integer ARG_W = AO_TSTEP_W + AO_PLANE_W + 1;
+  localparam integer INT_W = AO_POS_W - AO_POS_FRAC;
+  localparam integer CRD_W = INT_W + 1;
+  localparam integer FRAC_LSB = AO_POS_FRAC - AO_FRAC_W;
+  localparam integer ONE_W = AO_FRAC_W + 1;
+  localparam integer TOF_IDX_W = 7;
+  localparam integer TOF_FAR_BIT = TOF_IDX_W + AO_TARG_FRAC;
+  localparam integer TOF_G_LSB = AO_TARG_FRAC - AO_TOF_INTERP_W;
+  localparam integer PROD_W = AO_TOF_CHORD_W + AO_TOF_INTERP_W + 1;
+  localparam integer TSUM_W = AO_TOF_VALUE_W + 3;
+  localparam integer BILP_W = 2 * ONE_W;
+  localparam integer WGTP_W = AO_BIL_W + AO_TOFW_W;
+  localparam integer XW = $clog2(NX);
+  localparam integer YW = $clog2(NY);
+  localparam integer WORD_W = 32;
+  localparam [ONE_W-1:0] FRAC_ONE = {1'b1, {AO_FRAC_W{1'b0}}};
+  localparam [AO_TOFW_W-1:0] TOF_ONE = {1'b1, {AO_TOF_VALUE_W{1'b0}}};
+  localparam signed [TSUM_W-1:0] TSUM_ONE = {3'b001, {AO_TOF_VALUE_W{1'b0}}};
+  localparam [CRD_W-1:0] SIZE_X = NX[CRD_W-1:0];
+  localparam [CRD_W-1:0] SIZE_Y = NY[CRD_W-1:0];
+  localparam [CRD_W-1:0] SIZE_Z = NZ[CRD_W-1:0];
+
+  // -----------------------------------------------------------------------------
+  // Front: event registers and position adders
+  // -----------------------------------------------------------------------------
+  reg                         stp_active;
+  reg        [AO_PLANE_W-1:0] stp_left;
+  reg        [AO_PLANE_W-1:0] stp_plane;
+  reg        [  AO_TAG_W-1:0] stp_tag_q;
+  reg        [           1:0] stp_axis;
+  reg signed [  AO_POS_W-1:0] stp_pos_v;
+  reg signed [  AO_POS_W-1:0] stp_pos_w;
+  reg signed [AO_SLOPE_W-1:0] stp_slope_v;
+  reg signed [AO_SLOPE_W-1:0] stp_slope_w;
+  reg signed [     ARG_W-1:0] stp_arg;
+  reg signed [AO_TSTEP_W-1:0] stp_tstep;
+
+  wire                        stp_last_step = (stp_left == {{(AO_PLANE_W - 1) {1'b0}}, 1'b1});
+  wire                        stp_step = stp_active && stp_go;
+
+  assign stp_issue = stp_step;
+  assign stp_ready = !stp_active || (stp_go && stp_last_step);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stp_active <= 1'b0;
+      stp_left   <= {AO_PLANE_W{1'b0}};
+    end else if (stp_start) begin
+      stp_active <= 1'b1;
+      stp_left   <= stp_rec[AO_REC_STEPS_LSB+:AO_PLANE_W];
+    end else if (stp_step) begin
+      stp_active <= !stp_last_step;
+      stp_left   <= stp_left - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stp_start) begin
+      stp_tag_q <= stp_tag;
+      stp_axis <= stp_rec[AO_REC_AXIS_LSB+:2];
+      stp_plane <= stp_rec[AO_REC_START_LSB+:AO_PLANE_W];
+      stp_pos_v <= stp_rec[AO_REC_POSV_LSB+:AO_POS_W];
+      stp_pos_w <= stp_rec[AO_REC_POSW_LSB+:AO_POS_W];
+      stp_slope_v <= stp_rec[AO_REC_SLOPEV_LSB+:AO_SLOPE_W];
+      stp_slope_w <= stp_rec[AO_REC_SLOPEW_LSB+:AO_SLOPE_W];
+      stp_tstep <= stp_rec[AO_REC_TSTEP_LSB+:AO_TSTEP_W];
+      stp_arg <= {
+        {(ARG_W - AO_TARG_W) {stp_rec[AO_REC_TARG_LSB+AO_TARG_W-1]}},
+        stp_rec[AO_REC_TARG_LSB+:AO_TARG_W]
+      };
+    end else if (stp_step) begin
+      stp_plane <= stp_plane + 1'b1;
+      stp_pos_v <= stp_pos_v + {{(AO_POS_W - AO_SLOPE_W) {stp_slope_v[AO_SLOPE_W-1]}}, stp_slope_v};
+      stp_pos_w <= stp_pos_w + {{(AO_POS_W - AO_SLOPE_W) {stp_slope_w[AO_SLOPE_W-1]}}, stp_slope_w};
+      stp_arg <= stp_arg + {{(ARG_W - AO_TSTEP_W) {stp_tstep[AO_TSTEP_W-1]}}, stp_tstep};
+    end
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 1: split positions, TOF distance
+  // -----------------------------------------------------------------------------
+  reg                        valid_s1;
+  reg  [       AO_TAG_W-1:0] tag_s1;
+  reg                        last_s1;
+  reg  [                1:0] axis_s1;
+  reg  [     AO_PLANE_W-1:0] plane_s1;
+  reg  [          INT_W-1:0] iv_s1;
+  reg  [          INT_W-1:0] iw_s1;
+  reg  [      AO_FRAC_W-1:0] fv_s1;
+  reg  [      AO_FRAC_W-1:0] fw_s1;
+  reg                        far_s1;
+  reg  [      TOF_IDX_W-1:0] index_s1;
+  reg  [AO_TOF_INTERP_W-1:0] interp_s1;
+
+  wire [          ARG_W-1:0] arg_abs = stp_arg[ARG_W-1] ? (~stp_arg + 1'b1) : stp_arg;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= stp_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s1    <= stp_tag_q;
+    last_s1   <= stp_last_step;
+    axis_s1   <= stp_axis;
+    plane_s1  <= stp_plane;
+    iv_s1     <= stp_pos_v[AO_POS_W-1:AO_POS_FRAC];
+    iw_s1     <= stp_pos_w[AO_POS_W-1:AO_POS_FRAC];
+    fv_s1     <= stp_pos_v[FRAC_LSB+:AO_FRAC_W];
+    fw_s1     <= stp_pos_w[FRAC_LSB+:AO_FRAC_W];
+    far_s1    <= |arg_abs[ARG_W-1:TOF_FAR_BIT];
+    index_s1  <= arg_abs[AO_TARG_FRAC+:TOF_IDX_W];
+    interp_s1 <= arg_abs[TOF_G_LSB+:AO_TOF_INTERP_W];
+  end
+
+  assign stp_tof_index = index_s1;
+
+  // -----------------------------------------------------------------------------
+  // Stage 2: table read
+  // -----------------------------------------------------------------------------
+  reg                              valid_s2;
+  reg        [       AO_TAG_W-1:0] tag_s2;
+  reg                              last_s2;
+  reg        [                1:0] axis_s2;
+  reg        [     AO_PLANE_W-1:0] plane_s2;
+  reg        [          INT_W-1:0] iv_s2;
+  reg        [          INT_W-1:0] iw_s2;
+  reg        [      AO_FRAC_W-1:0] fv_s2;
+  reg        [      AO_FRAC_W-1:0] fw_s2;
+  reg                              far_s2;
+  reg        [AO_TOF_INTERP_W-1:0] interp_s2;
+  reg        [ AO_TOF_VALUE_W-1:0] value_s2;
+  reg signed [ AO_TOF_CHORD_W-1:0] chord_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+    end else begin
+      valid_s2 <= valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s2    <= tag_s1;
+    last_s2   <= last_s1;
+    axis_s2   <= axis_s1;
+    plane_s2  <= plane_s1;
+    iv_s2     <= iv_s1;
+    iw_s2     <= iw_s1;
+    fv_s2     <= fv_s1;
+    fw_s2     <= fw_s1;
+    far_s2    <= far_s1;
+    interp_s2 <= interp_s1;
+    value_s2  <= stp_tof_value;
+    chord_s2  <= stp_tof_chord;
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 3: chord product, complements
+  // -----------------------------------------------------------------------------
+  reg                              valid_s3;
+  reg         [      AO_TAG_W-1:0] tag_s3;
+  reg                              last_s3;
+  reg         [               1:0] axis_s3;
+  reg         [    AO_PLANE_W-1:0] plane_s3;
+  reg         [         INT_W-1:0] iv_s3;
+  reg         [         INT_W-1:0] iw_s3;
+  reg         [         ONE_W-1:0] fv_s3;
+  reg         [         ONE_W-1:0] fw_s3;
+  reg         [         ONE_W-1:0] cv_s3;
+  reg         [         ONE_W-1:0] cw_s3;
+  reg                              far_s3;
+  reg         [AO_TOF_VALUE_W-1:0] value_s3;
+  reg signed  [        PROD_W-1:0] chord_prod_s3;
+
+  wire signed [        PROD_W-1:0] chord_prod = chord_s2 * $signed({1'b0, interp_s2});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s3        <= tag_s2;
+    last_s3       <= last_s2;
+    axis_s3       <= axis_s2;
+    plane_s3      <= plane_s2;
+    iv_s3         <= iv_s2;
+    iw_s3         <= iw_s2;
+    fv_s3         <= {1'b0, fv_s2};
+    fw_s3         <= {1'b0, fw_s2};
+    cv_s3         <= FRAC_ONE - {1'b0, fv_s2};
+    cw_s3         <= FRAC_ONE - {1'b0, fw_s2};
+    far_s3        <= far_s2;
+    value_s3      <= value_s2;
+    chord_prod_s3 <= chord_prod;
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 4: TOF weight, bilinear weights
+  // -----------------------------------------------------------------------------
+  reg valid_s4;
+  reg [AO_TAG_W-1:0] tag_s4;
+  reg last_s4;
+  reg [1:0] axis_s4;
+  reg [AO_PLANE_W-1:0] plane_s4;
+  reg [INT_W-1:0] iv_s4;
+  reg [INT_W-1:0] iw_s4;
+  reg [AO_TOFW_W-1:0] tofw_s4;
+  reg [CORNERS*AO_BIL_W-1:0] bil_s4;
+
+  wire signed [TSUM_W-1:0] tof_sum = $signed(
+      {3'b000, value_s3}
+  ) + {{(TSUM_W - PROD_W + AO_TOF_INTERP_W) {chord_prod_s3[PROD_W-1]}},
+       chord_prod_s3[PROD_W-1:AO_TOF_INTERP_W]};
+  reg [AO_TOFW_W-1:0] tof_weight;
+
+  always @(*) begin
+    if (!stp_tof_en) begin
+      tof_weight = TOF_ONE;
+    end else if (far_s3 || tof_sum[TSUM_W-1]) begin
+      tof_weight = {AO_TOFW_W{1'b0}};
+    end else if (tof_sum > TSUM_ONE) begin
+      tof_weight = TOF_ONE;
+    end else begin
+      tof_weight = tof_sum[AO_TOFW_W-1:0];
+    end
+  end
+
+  wire [BILP_W-1:0] bil_prod0 = cv_s3 * cw_s3;
+  wire [BILP_W-1:0] bil_prod1 = fv_s3 * cw_s3;
+  wire [BILP_W-1:0] bil_prod2 = cv_s3 * fw_s3;
+  wire [BILP_W-1:0] bil_prod3 = fv_s3 * fw_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+    end else begin
+      valid_s4 <= valid_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s4 <= tag_s3;
+    last_s4 <= last_s3;
+    axis_s4 <= axis_s3;
+    plane_s4 <= plane_s3;
+    iv_s4 <= iv_s3;
+    iw_s4 <= iw_s3;
+    tofw_s4 <= tof_weight;
+    bil_s4 <= {
+      bil_prod3[14+:AO_BIL_W],
+      bil_prod2[14+:AO_BIL_W],
+      bil_prod1[14+:AO_BIL_W],
+      bil_prod0[14+:AO_BIL_W]
+    };
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 5: corner weights, bounds and bank addresses
+  // -----------------------------------------------------------------------------
+  reg                               valid_s5;
+  reg     [           AO_TAG_W-1:0] tag_s5;
+  reg                               last_s5;
+  reg     [            CORNERS-1:0] in_image_s5;
+  reg     [     CORNERS*BANK_W-1:0] bank_s5;
+  reg     [    CORNERS*BANK_AW-1:0] addr_s5;
+  reg     [CORNERS*AO_WEIGHT_W-1:0] weight_s5;
+
+  reg     [            CORNERS-1:0] in_image;
+  reg     [     CORNERS*BANK_W-1:0] bank;
+  reg     [    CORNERS*BANK_AW-1:0] addr;
+  reg     [CORNERS*AO_WEIGHT_W-1:0] weight;
+  reg     [             WGTP_W-1:0] weight_prod;
+  reg     [              CRD_W-1:0] corner_v;
+  reg     [              CRD_W-1:0] corner_w;
+  reg     [              CRD_W-1:0] size_v;
+  reg     [              CRD_W-1:0] size_w;
+  reg     [             WORD_W-1:0] coord_x;
+  reg     [             WORD_W-1:0] coord_y;
+  reg     [             WORD_W-1:0] coord_z;
+  reg     [             WORD_W-1:0] bank_sum;
+  reg     [             WORD_W-1:0] word;
+  integer                           corner;
+
+  always @(*) begin
+    case (axis_s4)
+      AO_AXIS_X: begin
+        size_v = SIZE_Y;
+        size_w = SIZE_Z;
+      end
+      AO_AXIS_Y: begin
+        size_v = SIZE_X;
+        size_w = SIZE_Z;
+      end
+      default: begin
+        size_v = SIZE_X;
+        size_w = SIZE_Y;
+      end
+    endcase
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      weight_prod = bil_s4[corner*AO_BIL_W+:AO_BIL_W] * tofw_s4;
+      weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] = weight_prod[12+:AO_WEIGHT_W];
+
+      corner_v = {iv_s4[INT_W-1], iv_s4} + ((corner % 2 == 1) ? 1 : 0);
+      corner_w = {iw_s4[INT_W-1], iw_s4} + ((corner / 2 == 1) ? 1 : 0);
+      in_image[corner] = !corner_v[CRD_W-1] && !corner_w[CRD_W-1] &&
+          (corner_v < size_v) && (corner_w < size_w);
+
+      case (axis_s4)
+        AO_AXIS_X: begin
+          coord_x = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s4};
+          coord_y = {{(WORD_W - CRD_W) {1'b0}}, corner_v};
+          coord_z = {{(WORD_W - CRD_W) {1'b0}}, corner_w};
+        end
+        AO_AXIS_Y: begin
+          coord_x = {{(WORD_W - CRD_W) {1'b0}}, corner_v};
+          coord_y = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s4};
+          coord_z = {{(WORD_W - CRD_W) {1'b0}}, corner_w};
+        end
+        default: begin
+          coord_x = {{(WORD_W - CRD_W) {1'b0}}, corner_v};
+          coord_y = {{(WORD_W - CRD_W) {1'b0}}, corner_w};
+          coord_z = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s4};
+        end
+      endcase
+
+      bank_sum = coord_x + (coord_y << 1) + (coord_z << 2);
+      word = (coord_z << (YW + XW - BANK_W)) + (coord_y << (XW - BANK_W)) + (coord_x >> BANK_W);
+      bank[corner*BANK_W+:BANK_W] = bank_sum[BANK_W-1:0];
+      addr[corner*BANK_AW+:BANK_AW] = word[BANK_AW-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s5    <= tag_s4;
+    last_s5   <= last_s4;
+    in_image_s5 <= in_image;
+    bank_s5   <= bank;
+    addr_s5   <= addr;
+    weight_s5 <= weight;
+  end
+
+  // -----------------------------------------------------------------------------
+  // Outputs
+  // -----------------------------------------------------------------------------
+  genvar mask_corner;
+  generate
+    for (mask_corner = 0; mask_corner < CORNERS; mask_corner = mask_corner + 1) begin : g_mask
+      assign stp_out_mask[mask_corner] = in_image_s5[mask_corner] &&
+          (|weight_s5[mask_corner*AO_WEIGHT_W+:AO_WEIGHT_W]);
+    end
+  endgenerate
+
+  assign stp_out_valid  = valid_s5;
+  assign stp_out_tag    = tag_s5;
+  assign stp_out_last   = last_s5;
+  assign stp_out_bank   = bank_s5;
+  assign stp_out_addr   = addr_s5;
+  assign stp_out_weight = weight_s5;
+  assign stp_busy       = stp_active || valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5;
+
+  // Fraction bits below each rounding point are dropped on purpose.
+  wire unused_low_bits = &{1'b0, arg_abs[TOF_G_LSB-1:0], chord_prod_s3[AO_TOF_INTERP_W-1:0],
+                           bil_prod0, bil_prod1, bil_prod2, bil_prod3, weight_prod, bank_sum, word};
+
+endmodule
