@@ -1,0 +1,7 @@
+# =============================================================================
+# conftest.py : import path of the model package
+# =============================================================================
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))

@@ -1,0 +1,56 @@
+# =============================================================================
+# test_accuracy.py : fixed point against the float64 projector
+# =============================================================================
+import json
+
+from ao_model.case import generate
+
+
+def run_case(tmp_path, **fields):
+    desc = dict(name="accuracy", kind="smoke", size="pnr", seed=31,
+                events=400, phantom="cylinder")
+    desc.update(fields)
+    session = generate(desc, str(tmp_path))
+    with open(tmp_path / "summary.json") as handle:
+        assert json.load(handle)["name"] == "accuracy"
+    return session.summary
+
+
+def test_uniform_cylinder(tmp_path):
+    summary = run_case(tmp_path)
+    print("forward worst %.3g, image RMS %.3g"
+          % (summary["forward_worst_relative"], summary["image_rms_relative"]))
+    assert summary["forward_compared"] > 300
+    assert summary["forward_worst_relative"] < 2.0 ** -10
+    assert summary["image_rms_relative"] < 1e-3
+
+
+def test_structured_phantom(tmp_path):
+    summary = run_case(tmp_path, phantom="structured", seed=32)
+    assert summary["forward_worst_relative"] < 2.0 ** -10
+    assert summary["image_rms_relative"] < 1e-3
+
+
+def test_script_contract(tmp_path):
+    run_case(tmp_path, events=50)
+    commands = {"reset", "wr", "wr_err", "rd", "rd_err", "mem_wr", "mem_rd",
+                "mem_wr_err", "mem_rd_err", "events", "invsens", "expect",
+                "wait_events", "wait_out", "wait_state", "wait", "counter",
+                "end"}
+    lines = (tmp_path / "script.txt").read_text().splitlines()
+    assert lines[-1] == "end"
+    for line in lines:
+        line = line.split("#", 1)[0].split()
+        if not line:
+            continue
+        assert line[0] in commands
+        if line[0] in ("events", "invsens", "expect", "mem_wr", "mem_rd"):
+            data = (tmp_path / line[-1]).read_text().splitlines()
+            assert data
+            width = 32 if line[0] == "events" else 64
+            for row in data:
+                digits = row.split()[0]
+                assert len(digits) == width
+                int(digits, 16)
+                if line[0] in ("invsens", "expect"):
+                    assert row.split()[1] in ("0", "1")

@@ -1,0 +1,212 @@
+# =============================================================================
+# test_transaction.py : screen, setup, accumulator and sweep rules
+# =============================================================================
+import random
+
+import pytest
+
+from ao_model import geometry as geo
+from ao_model import transaction as tm
+from ao_model import words as wd
+
+
+def pnr_model(sens=False):
+    size = geo.Size("pnr")
+    model = tm.Model(size, sens=sens)
+    scanner = geo.Scanner(size, 24, 256, 60.0)
+    for k, (x, y) in enumerate(scanner.inring):
+        model.write_reg(tm.INRING_TABLE + 8 * k, x & geo.COORD_MASK)
+        model.write_reg(tm.INRING_TABLE + 8 * k + 4, y & geo.COORD_MASK)
+    for k, z in enumerate(scanner.ring):
+        model.write_reg(tm.RING_TABLE + 4 * k, z & geo.COORD_MASK)
+    for k, word in enumerate(geo.tof_words()):
+        model.write_reg(tm.TOF_TABLE + 4 * k, word)
+    tof = geo.tof_settings()
+    for name, value in (("RING_COUNT", 24), ("CRYSTALS_PER_RING", 256),
+                        ("TOF_BIN", tof["tof_bin"]),
+                        ("TOF_WINDOW", tof["tof_window"]),
+                        ("TOF_SCALE", tof["tof_scale"]), ("IMG_FRAC", 10),
+                        ("ACC_FRAC", 20), ("FLOOR", 1 << 10),
+                        ("NEAR_MIN", 16)):
+        assert model.write_reg(tm.REG[name], value) == tm.OKAY
+    model.image = [1 << 10] * size.nvox
+    return model, scanner
+
+
+def start(model):
+    model.write_reg(tm.CTRL, 1)
+    model.command_idle()
+    assert model.state == tm.RUN
+
+
+def event(seq, ring_a=5, index_a=0, ring_b=9, index_b=128, tof=0, gate=0):
+    return wd.with_seq(wd.event_word(ring_a, index_a, ring_b, index_b, tof,
+                                     1 << 20, 0, gate), seq)
+
+
+# -----------------------------------------------------------------------------
+# Screen
+# -----------------------------------------------------------------------------
+def test_sequence_rules():
+    model, _ = pnr_model()
+    start(model)
+    assert model.take(event(10)) == "event"
+    assert model.take(0) == "CRC"                       # E 11 -> 12
+    assert model.take(event(12)) == "event"
+    assert model.take(event(20)) == "event"             # 7 lost
+    assert model.counters[tm.CNT["WORDS_LOST"]] == 7
+    assert model.take(event(5)) == "STALE"
+    assert model.take(event(6)) == "STALE"
+    assert model.take(0) == "CRC"                       # neither ends nor extends
+    for seq in range(7, 13):
+        assert model.take(event(seq)) == "STALE"
+    assert model.take(event(13)) == "event"             # ninth in the run
+    assert model.counters[tm.CNT["RESYNCS"]] == 1
+    assert model.take(event(14)) == "event"
+    assert model.counters[tm.CNT["REJECT_STALE"]] == 8
+
+
+def test_crc_before_seeding_does_not_move_count():
+    model, _ = pnr_model()
+    start(model)
+    assert model.take(0) == "CRC"
+    assert not model.seeded
+    assert model.take(event(200)) == "event"
+    assert model.expected == 201
+
+
+def test_reject_priority():
+    model, _ = pnr_model()
+    model.write_reg(tm.REG["GATE_MASK"], 0x7FFF)
+    model.write_reg(tm.REG["TOF_LIMIT"], 100)
+    start(model)
+    # bad ring, bad tof, near pair and closed gate: crystal wins
+    assert model.take(event(1, ring_a=30, index_b=3, tof=200, gate=15)) == \
+        "CRYSTAL"
+    assert model.take(event(2, index_b=3, tof=200, gate=15)) == "TOF"
+    assert model.take(event(3, index_b=250, gate=15)) == "NEAR"
+    assert model.take(event(4, gate=15)) == "GATE"
+    word = wd.with_seq(wd.put(event(5), wd.KIND, 3), 5)
+    assert model.take(word) == "FORMAT"
+    # a marker with a payload that would fail every event class
+    payload = wd.event_word(120, 1000, 120, 1000, 511, 0, 0, 15)
+    marker = wd.with_seq(wd.subset_marker(0, payload=payload & ~(
+        (1 << 32) - 1)), 6)
+    model.invsens_queue = wd.frame_beats([1] * model.size.nvox)
+    assert model.take(marker) == "subset"
+
+
+def test_register_limits_and_idle_rule():
+    model, _ = pnr_model()
+    model.write_reg(tm.REG["RING_COUNT"], 200)
+    assert model.read_reg(tm.REG["RING_COUNT"]) == (tm.OKAY, 128)
+    model.write_reg(tm.REG["FLOOR"], 0)
+    assert model.read_reg(tm.REG["FLOOR"]) == (tm.OKAY, 1)
+    start(model)
+    assert model.write_reg(tm.REG["FLOOR"], 5) == tm.SLVERR
+    assert model.write_reg(tm.TOF_TABLE, 0) == tm.SLVERR
+    assert model.read_reg(0x154)[0] == tm.SLVERR
+    assert model.read_reg(tm.TOF_TABLE) == (tm.OKAY, 0)
+
+
+# -----------------------------------------------------------------------------
+# Setup
+# -----------------------------------------------------------------------------
+def test_axis_ties():
+    model, _ = pnr_model()
+    assert model.axis_of(5, 5, 5) == 0
+    assert model.axis_of(-5, 5, 1) == 0
+    assert model.axis_of(1, -5, 5) == 1
+    assert model.axis_of(1, 2, -5) == 2
+
+
+def test_through_center_lor():
+    model, scanner = pnr_model()
+    model.reg["OPTIONS"] = 0
+    rec = model.setup(12, 0, 12, 128, 0, 1 << 20, 0)
+    assert rec.axis == 0 and rec.sv == 0 and rec.sw == 0
+    assert rec.length == 1 << 16
+    assert rec.start == 0 and rec.steps == 32
+    used = model.corners(rec)
+    # y = 15.5 splits into two rows of half weight on every plane
+    assert sum(w for _, w in used) == 32 * (1 << 24)
+
+
+def test_missing_lor_is_empty():
+    model, _ = pnr_model()
+    # chord between neighbours at the ring edge never crosses the image
+    assert model.setup(3, 0, 3, 40, 0, 1 << 20, 0) is None
+
+
+def test_tof_window_outside_is_empty():
+    model, _ = pnr_model()
+    assert model.setup(12, 0, 12, 128, 511, 1 << 20, 0) is None
+    assert model.setup(12, 0, 12, 128, 0, 1 << 20, 0) is not None
+
+
+# -----------------------------------------------------------------------------
+# Accumulator and sweep
+# -----------------------------------------------------------------------------
+def test_saturation_count_is_order_free():
+    increments = [8, 5, 1, 3]
+    counts = set()
+    for seed in range(6):
+        model, _ = pnr_model()
+        model.acc[7] = tm.ACC_MAX - 10
+        order = list(increments)
+        random.Random(seed).shuffle(order)
+        for inc in order:
+            model.accumulate(7, inc)
+        counts.add((model.acc[7], model.counters[tm.CNT["ACC_SATURATED"]]))
+    assert counts == {(tm.ACC_MAX, 1)}
+
+
+def test_increment_rounding():
+    assert tm.Model.increment(3, 1, 1) == 2
+    assert tm.Model.increment(1 << 24, (1 << 25) - 1, 0) == tm.ACC_MAX
+
+
+def test_empty_subset_passes_through():
+    model, _ = pnr_model()
+    model.image = list(range(model.size.nvox))
+    model.invsens_queue = wd.frame_beats([7] * model.size.nvox)
+    start(model)
+    model.take(wd.with_seq(wd.subset_marker(0), 0))
+    assert model.image == [v & 0xFFFF for v in range(model.size.nvox)]
+    assert model.counters[tm.CNT["EMPTY_SUBSETS"]] == 1
+    assert model.state == tm.RUN
+
+
+def test_update_zero_sensitivity_and_saturation():
+    model, _ = pnr_model()
+    model.reg["UPDATE_SHIFT"] = 4
+    assert model.update_voxel(100, 50, 0) == (0, 0)
+    assert model.update_voxel(100, 50, 3) == ((15000 + 8) >> 4, 0)
+    assert model.update_voxel(60000, 60000, 60000) == (65535, 1)
+
+
+def test_sens_voxel():
+    model, _ = pnr_model(sens=True)
+    model.reg["SENS_SCALE"] = 1 << 20
+    assert model.sens_voxel(0) == 0
+    assert model.sens_voxel(1 << 8) == 4096
+    assert model.sens_voxel(3) == 65535
+    assert abs(model.sens_voxel(300) - (1 << 20) / 300) <= 1
+
+
+@pytest.mark.parametrize("cut", [0, 100])
+def test_early_tlast(cut):
+    model, _ = pnr_model()
+    frame = wd.frame_beats([2] * model.size.nvox)
+    model.invsens_queue = frame[:cut] + [(frame[cut][0], True)]
+    model.acc = [1] * model.size.nvox
+    model.acc_dirty = True
+    model.reg["UPDATE_SHIFT"] = 0
+    start(model)
+    model.take(wd.with_seq(wd.subset_marker(0), 0))
+    assert model.counters[tm.CNT["FRAME_ERRORS"]] == 1
+    assert model.state == tm.IDLE and model.ctrl_run == 0
+    updated = 16 * (cut + 1)
+    assert model.image[:updated] == [2048] * updated
+    assert model.image[updated:] == [1024] * (model.size.nvox - updated)
+    assert model.acc == [0] * model.size.nvox
