@@ -1,0 +1,17 @@
+# =============================================================================
+# tools.mk : commands of the in-house simulation and synthesis tools
+# =============================================================================
+
+# Simulator: compiles and runs in one call, exits nonzero on $error or a
+# failed assertion. The runner fills in {files}, {top}, {seed}, {defines}
+# and {plusargs}.
+SIM_TEMPLATE ?= poppy sim {defines} {files} --top {top} --seed {seed} {plusargs}
+export SIM_TEMPLATE
+
+# Elaboration check: refuses latches, combinational loops, undriven and
+# multiply driven nets.
+ELAB_CMD = gatesyn lint --rules chip --no-latches
+
+define elab_top
+	$(ELAB_CMD) --top $(1) -f $(2)
+endef
