@@ -1,0 +1,40 @@
+# =============================================================================
+# Makefile : lint, elaboration and test targets
+# =============================================================================
+include tools/tools.mk
+
+PYTHON ?= python3
+JOBS   ?= $(shell nproc)
+BUILDS := recon
+
+VERILATOR_LINT = verilator --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt
+SLANG_LINT     = slang --quiet -Irtl/include
+
+.PHONY: lint elab test model-test sim-test clean
+
+# -----------------------------------------------------------------------------
+# Lint every shipped build
+# -----------------------------------------------------------------------------
+lint:
+	$(foreach b,$(BUILDS),$(VERILATOR_LINT) -f rtl/$(b).f --top-module ao_$(b) &&) true
+	$(foreach b,$(BUILDS),$(SLANG_LINT) -f rtl/$(b).f --top ao_$(b) &&) true
+
+# -----------------------------------------------------------------------------
+# Elaboration: no latch, loop, undriven or multiply driven net
+# -----------------------------------------------------------------------------
+elab:
+	$(foreach b,$(BUILDS),$(call elab_top,ao_$(b),rtl/$(b).f) &&) true
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test: model-test sim-test
+
+model-test:
+	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
+
+sim-test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+
+clean:
+	rm -rf build

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : run the simulation suite in parallel
+# =============================================================================
+import argparse
+import concurrent.futures
+import os
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
+TIMEOUT_S = 1800
+
+
+def read_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                rows.append(line.split())
+    return rows
+
+
+def parse_suite(path):
+    tests = []
+    for fields in read_table(path):
+        test = {"name": fields[0], "kind": fields[1]}
+        for item in fields[2:]:
+            key, _, value = item.partition("=")
+            test[key] = value
+        tests.append(test)
+    return tests
+
+
+def generate_case(name, build):
+    out = os.path.join(build, "cases", name)
+    source = os.path.join(ROOT, "dv", "tests", "cases", name + ".json")
+    env = dict(os.environ, PYTHONPATH=os.path.join(ROOT, "dv", "model"))
+    result = subprocess.run(
+        [sys.executable, "-m", "ao_model.gen_case", source, out],
+        cwd=ROOT, env=env, capture_output=True, text=True, timeout=TIMEOUT_S)
+    if result.returncode != 0:
+        raise RuntimeError("case generation failed for %s:\n%s%s"
+                           % (name, result.stdout, result.stderr))
+    return out
+
+
+def command(test, build):
+    template = os.environ.get("SIM_TEMPLATE")
+    if not template:
+        raise RuntimeError("SIM_TEMPLATE is not set")
+    defines = [d for d in test.get("defines", "").split(",") if d]
+    plusargs = [p for p in test.get("plusargs", "").split(",") if p]
+    if test["kind"] == "case":
+        files = TOP_FILES
+        top = "tb_top"
+        case_dir = os.path.join(build, "cases", test["case"])
+        plusargs.append("+case=" + case_dir)
+    else:
+        files = test["files"].split(",")
+        top = test["top"]
+    return template.format(
+        defines=" ".join("+define+" + d for d in defines),
+        files=" ".join("-f " + f for f in files),
+        top=top,
+        seed=test.get("seed", "1"),
+        plusargs=" ".join(shlex.quote(p) for p in plusargs))
+
+
+def run(test, build):
+    log_path = os.path.join(build, "logs", test["name"] + ".log")
+    start = time.time()
+    try:
+        cmd = command(test, build)
+        result = subprocess.run(cmd, shell=True, cwd=ROOT, capture_output=True,
+                                text=True, timeout=TIMEOUT_S)
+        text = result.stdout + result.stderr
+        passed = result.returncode == 0 and "TEST PASSED" in text \
+            and "TEST FAILED" not in text
+    except subprocess.TimeoutExpired:
+        text, passed = "time-out after %d s\n" % TIMEOUT_S, False
+    except RuntimeError as error:
+        text, passed = str(error) + "\n", False
+    with open(log_path, "w") as handle:
+        handle.write(text)
+    return test["name"], passed, time.time() - start, text
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--suite", default="dv/tests/suite.txt")
+    parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--build", default="build/sim")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--only", default="", help="comma list of test names")
+    args = parser.parse_args()
+
+    build = os.path.join(ROOT, args.build)
+    os.makedirs(os.path.join(build, "logs"), exist_ok=True)
+    tests = parse_suite(os.path.join(ROOT, args.suite))
+    if args.only:
+        wanted = set(args.only.split(","))
+        tests = [t for t in tests if t["name"] in wanted]
+    known = {row[0] for row in read_table(os.path.join(ROOT, args.known))}
+
+    failures = []
+    for name in sorted({t["case"] for t in tests if t["kind"] == "case"}):
+        try:
+            generate_case(name, build)
+        except (RuntimeError, subprocess.TimeoutExpired) as error:
+            failures.append(name)
+            print("FAIL generate %s\n%s" % (name, error))
+    tests = [t for t in tests if t.get("case") not in failures]
+
+    passed = unexpected = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for name, ok, seconds, text in pool.map(lambda t: run(t, build), tests):
+            if ok:
+                passed += 1
+                print("PASS %-40s %6.1f s" % (name, seconds))
+            elif name in known:
+                known_failed += 1
+                print("KNOWN %-39s %6.1f s (listed known issue)" % (name, seconds))
+            else:
+                unexpected += 1
+                tail = "\n".join(text.strip().splitlines()[-15:])
+                print("FAIL %-40s %6.1f s\n%s" % (name, seconds, tail))
+    unexpected += len(failures)
+    if known_failed:
+        print("%d listed known issues failed as expected" % known_failed)
+    print("%d passed, %d failed" % (passed, unexpected))
+    return 1 if unexpected or not passed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,79 @@
+# Anchoveta-OSEM
+
+Anchoveta-OSEM is a time-of-flight PET list-mode OSEM reconstruction kernel in
+Verilog-2005 RTL. Four Joseph ray lanes share sixteen image banks and sixteen
+32-bit accumulator banks through a matching bank arbiter. Every event word is
+screened, projected forward and back in fixed point with integer
+accumulation, so the image is bit-identical whatever the event order, and a
+sensitivity-normalized update is applied at every subset boundary.
+
+## Block diagram
+
+```
+ s_axis_event ──► screen ──► LOR setup ──► control / dispatch
+   (128 bit)      CRC, seq,   tables,        │ records
+                  ranges,     slopes,        ▼
+                  markers     clip      ┌─ lane 0 ─┐ ┌─ lane 1 ─┐ ┌─ lane 2 ─┐ ┌─ lane 3 ─┐
+                                        │ fwd step │ │ fwd step │ │ fwd step │ │ fwd step │
+                                        │ bwd step │ │ bwd step │ │ bwd step │ │ bwd step │
+                                        └──┬────▲──┘ └──┬────▲──┘ └──┬────▲──┘ └──┬────▲──┘
+                       ratio unit ◄────────┴────┼───────┴────┼───────┴────┼───────┘    │
+                       (fp, floor, 1/fp) ───────┘ scale      │            │            │
+                                           image queues      │ returns    │ acc queues │
+                                                 ▼           │            ▼
+                                   image arbiter (16x16 RGA) │   acc arbiter (16x16 RGA)
+                                                 ▼           │            ▼
+                                   16 image banks ───────────┘   16 accumulator RMW banks
+                                                 ▲                        ▲
+ s_axis_invsens ──► update sweep (x * acc * invsens, 16 voxels a cycle) ──► m_axis_image
+ s_axil ──► registers, counters, tables        s_axi ──► host image / accumulator port
+```
+
+## Features
+
+* 128-bit event stream with CRC-8, sequence-gap checking and seven reject
+  classes, each with its own counter.
+* LOR setup from crystal tables, dominant-axis choice, Newton reciprocals,
+  conservative FOV and ±3 sigma TOF window clipping.
+* Four lanes, each with forward and backward Joseph steppers, bilinear
+  weights and an interpolated Gaussian TOF table.
+* Per-lane per-bank queues and iterative request-grant-accept matching on both
+  bank sides.
+* Expected count with a programmed floor and a table-seeded Newton
+  reciprocal.
+* 1R1W accumulator banks with same-address forwarding and order-independent
+  saturation counting.
+* Update sweep at sixteen voxels a cycle with inverse-sensitivity framing
+  checks and empty-subset pass-through.
+* AXI4-Lite registers and tables, AXI4 image and accumulator access.
+
+The ports, registers and numerics are specified in `doc/interface.rst`, the
+units in `doc/microarchitecture.rst` and the register offsets for software in
+`sw/ao_osem_regs.h`.
+
+## Building and testing
+
+The test command, which CI runs, is:
+
+```
+make lint elab test
+```
+
+`make lint` runs Verilator and slang on every shipped build, `make elab`
+checks that synthesis finds no latch, loop, undriven or multiply driven net,
+and `make test` runs the model's own tests, the unit testbenches and the
+top-level cases of `dv/tests/suite.txt`. The tools behind each target, with
+their versions, are listed in `tools/README.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Throughput, cycles per event | at most 16 | not yet measured | |
+| Forward projection accuracy | 2^-10 relative | not yet measured | |
+| Image accuracy after one subset | 0.1% RMS | not yet measured | |
+| Clock | 384 MHz | not yet synthesized | |
+
+## Known issues
+
+See `doc/known_issues.rst`.
