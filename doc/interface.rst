@@ -281,11 +281,12 @@ indices) and the ring table (z of each of the 128 rings). A coordinate is
 bits 25:0 of its table word, two's complement.
 
 The TOF table has 128 entries over 0 to 3 sigma. Entry k holds VALUE[k], an
-unsigned weight with 18 fraction bits, and CHORD[k], the signed difference to
-the next entry in the same units, clipped by software to 14 bits. Software
-fills the table with the Gaussian exp(-a^2/2) lowered by its value at 3 sigma,
-clipped at zero and normalized to one at the center, sampled at a = 3k/128, so
-the weight falls to zero at the window edge.
+unsigned weight with 24 fraction bits of at most 2^24. The chord to the next
+entry, VALUE[k+1] - VALUE[k], is formed by the lane from two reads, with
+VALUE[128] taken as zero. Software fills the table with the Gaussian
+exp(-a^2/2) lowered by its value at 3 sigma, clipped at zero and normalized to
+one at the center, sampled at a = 3k/128 and rounded, so the weight falls to
+zero at the window edge.
 
 Two constant tables are built into the setup. For k from 0 to 64, LTAB[k] =
 round(2^16 sqrt(1 + k/32)) and ILTAB[k] = round(2^16 / sqrt(1 + k/32)). The
@@ -399,7 +400,9 @@ integer planes i on the u axis.
        targ = 0 ;  tstep = 0
 
 TOF is enabled when OPTIONS.TOF_EN is one in the recon build, and never in
-the sens build. TOF_WINDOW must be at least 128 / TOF_SCALE voxels, so that
+the sens build. The record fields pv and pw (36 bits), targ (32 bits) and
+tstep (28 bits) are kept modulo their widths, which only matters for
+geometry far outside the image. TOF_WINDOW must be at least 128 / TOF_SCALE voxels, so that
 the clip covers every plane where the TOF weight is not zero. An event with an
 empty range increments EMPTY_RANGE and goes no further. It still counts as
 accepted.
@@ -421,16 +424,16 @@ a_n = targ + n tstep, in the forward and in the backward pass alike.
        if A >= 128 * 2^16: t = 0
        else:
            j  = A >> 16 ;  g = (A >> 6) & 1023
-           t  = VALUE[j] + ((CHORD[j] * g) >> 10)
-           t  = min(max(t, 0), 2^18)
+           t  = VALUE[j] + (((VALUE[j+1] - VALUE[j]) * g) >> 10)
+           t  = min(max(t, 0), 2^24)
    else:
-       t = 2^18
+       t = 2^24
 
    cv = 2^16 - fv ;  cw = 2^16 - fw
-   corner 0 at (i, iv,     iw    ):  W0 = (((cv * cw) >> 14) * t) >> 12
-   corner 1 at (i, iv + 1, iw    ):  W1 = (((fv * cw) >> 14) * t) >> 12
-   corner 2 at (i, iv,     iw + 1):  W2 = (((cv * fw) >> 14) * t) >> 12
-   corner 3 at (i, iv + 1, iw + 1):  W3 = (((fv * fw) >> 14) * t) >> 12
+   corner 0 at (i, iv,     iw    ):  W0 = (((cv * cw) >> 14) * t) >> 18
+   corner 1 at (i, iv + 1, iw    ):  W1 = (((fv * cw) >> 14) * t) >> 18
+   corner 2 at (i, iv,     iw + 1):  W2 = (((cv * fw) >> 14) * t) >> 18
+   corner 3 at (i, iv + 1, iw + 1):  W3 = (((fv * fw) >> 14) * t) >> 18
 
 A corner (u, v, w) is used only if 0 <= v < Nv, 0 <= w < Nw and its weight is
 not zero. It is renamed back to (x, y, z) by the dominant axis. A corner weight
@@ -561,6 +564,8 @@ and mark every completed sweep, and the barrier reopens in RUN.
 
 In SWEEP the block takes exactly NVOX / 16 beats of the inverse sensitivity
 stream, one for each output beat, unless a beat with tlast set arrives early.
+A sweep that passes the image through takes and checks the frame in the same
+way.
 
 * If tlast is set on a beat before the last, input for this sweep ends with
   that beat. The remaining voxels keep x, their accumulator words are still
@@ -570,7 +575,7 @@ stream, one for each output beat, unless a beat with tlast set arrives early.
 
 Either case increments FRAME_ERRORS, sets STICKY.FRAME_ERR, clears CTRL.RUN
 and ends the sweep in IDLE, so software can realign the stream with FLUSH
-before the next run. The sweep output stream is framed correctly in both
+before the next run. Such a sweep still counts as completed (section 7.2). The sweep output stream is framed correctly in both
 cases.
 
 7.4 Flush
@@ -589,7 +594,7 @@ Each subset-end marker carries a subset index, which must equal SUBSET_NEXT.
 A marker with another index still drains the work ahead of it, but then no
 sweep runs. The image banks keep their contents, the state passes through
 CLEAR to IDLE, CTRL.RUN is cleared, SUBSET_ERRORS is incremented and
-STICKY.SUBSET_ERR is set. SUBSET_NEXT is left unchanged, and software writes
+STICKY.SUBSET_ERR and STICKY.CLEAR_DONE are set. SUBSET_NEXT is left unchanged, and software writes
 it before the next run.
 
 7.6 Requests that meet
@@ -675,7 +680,7 @@ SLVERR and change nothing. Every register can be read at any time.
    0x0070  TIME_LO            RO   0       time of the last time mark, bits 31:0
    0x0074  TIME_HI            RO   0       [15:0] time bits 47:32
    0x0100  counters           RO   0       section 8.3
-   0x1000  TOF table          WO           128 words, [17:0] VALUE, [31:18] CHORD
+   0x1000  TOF table          WO           128 words, [24:0] VALUE
    0x2000  in-ring table      WO           1024 entries of two words, x at 0x2000 + 8k,
                                            y at 0x2004 + 8k, [25:0] Q.14
    0x4000  ring table         WO           128 words, z at 0x4000 + 4k, [25:0] Q.14
@@ -684,9 +689,11 @@ SLVERR and change nothing. Every register can be read at any time.
 A write-1 bit (W1) acts once and reads zero. A write-1-to-set bit (W1S) stays
 one while its command is pending or running. COUNTER_CLEAR clears every
 counter. RESYNC clears the screen's seeded flag and stale run. Tables are write
-only and read as zero. A write to a register whose value is limited (RING_COUNT
+only and read as zero. A write to a read-only register is answered with OKAY
+and has no effect. A write to a register whose value is limited (RING_COUNT
 above 128, CRYSTALS_PER_RING above 1024, NEAR_MIN, RESYNC_LENGTH or FLOOR of
-zero) stores the nearest legal value. ``irq`` is the OR of STICKY AND
+zero, RING_COUNT or CRYSTALS_PER_RING of zero) stores the nearest legal
+value. ``irq`` is the OR of STICKY AND
 IRQ_ENABLE, from a flop.
 
 8.2 Image and accumulator port
@@ -749,13 +756,14 @@ CTRL.COUNTER_CLEAR. Counter n is at 0x0100 + 4n.
 
 The sens build computes the inverse sensitivity image from a stream of LORs.
 It screens and sets up events as the recon build does, except that the TOF
-class and the TOF clip and weights are absent (t = 2^18 for every step). It
+class and the TOF clip and weights are absent (t = 2^24 for every step). It
 has no image banks, no forward pass and no ratio unit. The backprojection
 scale of an event is sc = norm(mult * L) with sc.e increased by ACC_FRAC - 60,
 converted to (M, s) as in section 6.5, so the accumulator holds 2^ACC_FRAC
 times the sum of the system matrix elements. At a subset-end marker the sweep
 writes one output voxel for each accumulator voxel and clears the
-accumulator. It takes no inverse sensitivity stream.
+accumulator. It takes no inverse sensitivity stream, and it has no
+pass-through, so ACC_DIRTY and EMPTY_SUBSETS play no part.
 
 .. code-block:: text
 

@@ -113,7 +113,6 @@ enum ao_counter {
 #define AO_MEM_BEAT_BYTES       32u
 
 /* TOF table word */
-#define AO_TOF_ENTRY(value, chord) \
-    (((uint32_t)(value) & 0x3FFFFu) | (((uint32_t)(chord) & 0x3FFFu) << 18))
+#define AO_TOF_ENTRY(value)     ((uint32_t)(value) & 0x1FFFFFFu)
 
 #endif
