@@ -1,0 +1,150 @@
+// =============================================================================
+// ao_axi_master.svh : AXI4 burst master with random gaps
+// =============================================================================
+class ao_axi_master;
+  virtual ao_axi_if vif;
+  int unsigned      gap_pct;
+  int unsigned      stall_pct;
+
+  function new(virtual ao_axi_if vif);
+    this.vif  = vif;
+    gap_pct   = 25;
+    stall_pct = 25;
+  endfunction
+
+  function void idle();
+    vif.awvalid <= 1'b0;
+    vif.wvalid  <= 1'b0;
+    vif.wlast   <= 1'b0;
+    vif.bready  <= 1'b0;
+    vif.arvalid <= 1'b0;
+    vif.rready  <= 1'b0;
+  endfunction
+
+  function int unsigned delay();
+    return chance(gap_pct) ? $urandom_range(3, 1) : 0;
+  endfunction
+
+  // One write burst of LEN + 1 beats taken from BEATS starting at FIRST
+  task automatic write_burst(input logic [3:0] id, input logic [23:0] addr, input logic [7:0] len,
+                             input logic [2:0] size, input logic [1:0] burst,
+                             ref logic [255:0] beats[$], input int unsigned first,
+                             output logic [1:0] resp, output logic [3:0] bid, output bit aborted);
+    bit          aw_done;
+    bit          w_hold;
+    int unsigned aw_wait;
+    int unsigned beat;
+
+    aborted = 1'b0;
+    resp    = 2'bxx;
+    bid     = 'x;
+    aw_done = 1'b0;
+    w_hold  = 1'b0;
+    beat    = 0;
+    aw_wait = delay();
+    vif.awid    <= id;
+    vif.awaddr  <= addr;
+    vif.awlen   <= len;
+    vif.awsize  <= size;
+    vif.awburst <= burst;
+    vif.wstrb   <= '1;
+
+    while (!(aw_done && beat > 32'(len))) begin
+      vif.awvalid <= !aw_done && aw_wait == 0;
+      if (beat <= 32'(len) && (w_hold || !chance(gap_pct))) begin
+        vif.wvalid <= 1'b1;
+        vif.wdata  <= beats[first+beat];
+        vif.wlast  <= beat == 32'(len);
+        w_hold = 1'b1;
+      end else begin
+        vif.wvalid <= 1'b0;
+      end
+      @(posedge vif.aclk);
+      if (!vif.aresetn) begin
+        idle();
+        aborted = 1'b1;
+        return;
+      end
+      if (vif.awvalid && vif.awready) aw_done = 1'b1;
+      if (vif.wvalid && vif.wready) begin
+        beat++;
+        w_hold = 1'b0;
+      end
+      if (aw_wait > 0) aw_wait--;
+    end
+    vif.awvalid <= 1'b0;
+    vif.wvalid  <= 1'b0;
+    vif.wlast   <= 1'b0;
+
+    forever begin
+      vif.bready <= !chance(stall_pct);
+      @(posedge vif.aclk);
+      if (!vif.aresetn) begin
+        idle();
+        aborted = 1'b1;
+        return;
+      end
+      if (vif.bvalid && vif.bready) begin
+        resp = vif.bresp;
+        bid  = vif.bid;
+        break;
+      end
+    end
+    vif.bready <= 1'b0;
+  endtask
+
+  // One read burst, every beat returned with its response, ID and RLAST.
+  // An early RLAST ends the burst, so the caller sees fewer beats.
+  task automatic read_burst(input logic [3:0] id, input logic [23:0] addr, input logic [7:0] len,
+                            input logic [2:0] size, input logic [1:0] burst,
+                            ref logic [255:0] data[$], ref logic [1:0] resp[$],
+                            ref logic [3:0] rid[$], ref bit last[$], output bit aborted);
+    int unsigned ar_wait;
+    int unsigned beat;
+
+    aborted = 1'b0;
+    beat    = 0;
+    data.delete();
+    resp.delete();
+    rid.delete();
+    last.delete();
+    ar_wait = delay();
+    vif.arid    <= id;
+    vif.araddr  <= addr;
+    vif.arlen   <= len;
+    vif.arsize  <= size;
+    vif.arburst <= burst;
+
+    forever begin
+      vif.arvalid <= ar_wait == 0;
+      @(posedge vif.aclk);
+      if (!vif.aresetn) begin
+        idle();
+        aborted = 1'b1;
+        return;
+      end
+      if (vif.arvalid && vif.arready) break;
+      if (ar_wait > 0) ar_wait--;
+    end
+    vif.arvalid <= 1'b0;
+
+    while (beat <= 32'(len)) begin
+      vif.rready <= !chance(stall_pct);
+      @(posedge vif.aclk);
+      if (!vif.aresetn) begin
+        idle();
+        aborted = 1'b1;
+        return;
+      end
+      if (vif.rvalid && vif.rready) begin
+        data.push_back(vif.rdata);
+        resp.push_back(vif.rresp);
+        rid.push_back(vif.rid);
+        last.push_back(vif.rlast);
+        beat++;
+        if (vif.rlast) break;
+      end
+    end
+    vif.rready <= 1'b0;
+  endtask
+endclass

@@ -1,0 +1,629 @@
+// =============================================================================
+// ao_script.svh : test script interpreter
+// =============================================================================
+class ao_script;
+  ao_scoreboard             sb;
+  ao_axil_master            axil;
+  ao_axi_master             axi;
+  ao_stream_driver          events;
+  ao_stream_driver          invsens;
+  ao_stream_sink            sink;
+  virtual ao_sys_if         sys;
+
+  string                    dir;
+  string                    file;
+  int unsigned              line_no;
+  string                    line;
+  string                    tokens   [$];
+  logic             [255:0] values   [$];
+  bit                       lasts    [$];
+  bit                       ended;
+  bit                       broken;
+  int unsigned              poll_gap;
+
+  localparam int unsigned REG_STATUS = 32'h0014;
+  localparam int unsigned REG_COUNTER_BASE = 32'h0100;
+  localparam int unsigned BEAT_BYTES = 32;
+  localparam int unsigned PAGE_BYTES = 4096;
+  localparam int unsigned BURST_MAX = 16;
+
+  function new(ao_scoreboard sb, ao_axil_master axil, ao_axi_master axi, ao_stream_driver events,
+               ao_stream_driver invsens, ao_stream_sink sink, virtual ao_sys_if sys);
+    this.sb = sb;
+    this.axil = axil;
+    this.axi = axi;
+    this.events = events;
+    this.invsens = invsens;
+    this.sink = sink;
+    this.sys = sys;
+    ended = 1'b0;
+    broken = 1'b0;
+    line_no = 0;
+    poll_gap = 4;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Text helpers
+  // ---------------------------------------------------------------------------
+  static function bit is_space(byte c);
+    return c == 8'h20 || c == 8'h09 || c == 8'h0a || c == 8'h0d;
+  endfunction
+
+  // Words of a line, up to a '#'
+  static function void split(string text, ref string words[$]);
+    int start;
+    int stop;
+    words.delete();
+    stop = text.len();
+    for (int i = 0; i < text.len(); i++) begin
+      if (text.getc(i) == 8'h23) begin
+        stop = i;
+        break;
+      end
+    end
+    start = -1;
+    for (int i = 0; i <= stop; i++) begin
+      if (i == stop || is_space(text.getc(i))) begin
+        if (start >= 0) words.push_back(text.substr(start, i - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = i;
+      end
+    end
+  endfunction
+
+  static function bit parse_hex(string text, int unsigned digits_max, output logic [255:0] value);
+    value = '0;
+    if (text.len() == 0 || text.len() > digits_max) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte        c;
+      logic [3:0] nibble;
+      c = text.getc(i);
+      if (c >= 8'h30 && c <= 8'h39) nibble = c[3:0];
+      else if (c >= 8'h61 && c <= 8'h66) nibble = c[3:0] + 4'd9;
+      else if (c >= 8'h41 && c <= 8'h46) nibble = c[3:0] + 4'd9;
+      else return 1'b0;
+      value = {value[251:0], nibble};
+    end
+    return 1'b1;
+  endfunction
+
+  static function bit parse_dec(string text, output longint unsigned value);
+    value = 0;
+    if (text.len() == 0 || text.len() > 18) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte c;
+      c = text.getc(i);
+      if (c < 8'h30 || c > 8'h39) return 1'b0;
+      value = value * 10 + 64'(c[3:0]);
+    end
+    return 1'b1;
+  endfunction
+
+  static function string resp_name(logic [1:0] resp);
+    case (resp)
+      2'b00:   return "OKAY";
+      2'b01:   return "EXOKAY";
+      2'b10:   return "SLVERR";
+      2'b11:   return "DECERR";
+      default: return "X";
+    endcase
+  endfunction
+
+  function string path_of(string name);
+    if (name.len() != 0 && name.getc(0) == 8'h2f) return name;
+    return {dir, "/", name};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Argument checks
+  // ---------------------------------------------------------------------------
+  function void syntax(string message);
+    sb.fail($sformatf("%s in '%s'", message, line));
+    broken = 1'b1;
+  endfunction
+
+  function bit arity(int unsigned low, int unsigned high);
+    if (tokens.size() < low + 1 || tokens.size() > high + 1) begin
+      syntax($sformatf("'%s' takes %0d to %0d arguments", tokens[0], low, high));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function bit arg_hex(int unsigned index, int unsigned digits_max, output logic [255:0] value);
+    if (!parse_hex(tokens[index], digits_max, value)) begin
+      syntax($sformatf("bad hex number '%s'", tokens[index]));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function bit arg_dec(int unsigned index, output longint unsigned value);
+    if (!parse_dec(tokens[index], value)) begin
+      syntax($sformatf("bad decimal number '%s'", tokens[index]));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Data files
+  // ---------------------------------------------------------------------------
+  // Every line holds DIGITS hex digits, followed by tlast when FRAMED
+  function bit load(string name, int unsigned digits, bit framed);
+    int                  fd;
+    int unsigned         number;
+    string               text;
+    string               fields [$];
+    logic        [255:0] value;
+    logic        [255:0] last;
+    string               full;
+
+    values.delete();
+    lasts.delete();
+    full = path_of(name);
+    fd   = $fopen(full, "r");
+    if (fd == 0) begin
+      syntax($sformatf("cannot open data file %s", full));
+      return 1'b0;
+    end
+    number = 0;
+    while ($fgets(
+        text, fd
+    ) != 0) begin
+      number++;
+      split(text, fields);
+      if (fields.size() == 0) continue;
+      if (fields.size() != (framed ? 2 : 1) || fields[0].len() != digits || !parse_hex(
+              fields[0], digits, value
+          ) || (framed && (!parse_hex(
+              fields[1], 1, last
+          ) || last > 1))) begin
+        syntax($sformatf(
+               "%s:%0d is not a line of %0d hex digits%s",
+               full,
+               number,
+               digits,
+               framed ? " and a tlast" : ""
+               ));
+        $fclose(fd);
+        return 1'b0;
+      end
+      values.push_back(value);
+      lasts.push_back(framed ? last[0] : 1'b0);
+    end
+    $fclose(fd);
+    if (values.size() == 0) begin
+      syntax($sformatf("data file %s is empty", full));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register commands
+  // ---------------------------------------------------------------------------
+  task automatic cmd_write(bit want_error);
+    logic [255:0] addr;
+    logic [255:0] data;
+    logic [255:0] strb;
+    logic [  1:0] resp;
+    logic [  1:0] want;
+    bit           aborted;
+
+    if (!arity(2, 3) || !arg_hex(1, 4, addr) || !arg_hex(2, 8, data)) return;
+    strb = 'hf;
+    if (tokens.size() > 3 && !arg_hex(3, 1, strb)) return;
+    want = want_error ? RESP_SLVERR : RESP_OKAY;
+    axil.write(addr[15:0], data[31:0], strb[3:0], resp, aborted);
+    sb.check(!aborted && resp === want, $sformatf(
+             "write %04h <- %08h answered %s, expected %s",
+             addr[15:0],
+             data[31:0],
+             aborted ? "nothing (reset)" : resp_name(
+                 resp
+             ),
+             resp_name(
+                 want
+             )
+             ));
+  endtask
+
+  task automatic cmd_read();
+    logic [255:0] addr;
+    logic [255:0] want;
+    logic [255:0] mask;
+    logic [ 31:0] data;
+    logic [  1:0] resp;
+    bit           aborted;
+
+    if (!arity(2, 3) || !arg_hex(1, 4, addr) || !arg_hex(2, 8, want)) return;
+    mask = 256'hffff_ffff;
+    if (tokens.size() > 3 && !arg_hex(3, 8, mask)) return;
+    axil.read(addr[15:0], data, resp, aborted);
+    if (aborted) sb.fail($sformatf("read %04h lost to reset", addr[15:0]));
+    else
+      sb.check(resp === RESP_OKAY && (data & mask[31:0]) === (want[31:0] & mask[31:0]), $sformatf(
+               "read %04h gave %08h %s, expected %08h mask %08h OKAY",
+               addr[15:0],
+               data,
+               resp_name(
+                   resp
+               ),
+               want[31:0],
+               mask[31:0]
+               ));
+  endtask
+
+  // An address that is not listed reads zero with SLVERR
+  task automatic cmd_read_error();
+    logic [255:0] addr;
+    logic [ 31:0] data;
+    logic [  1:0] resp;
+    bit           aborted;
+
+    if (!arity(1, 1) || !arg_hex(1, 4, addr)) return;
+    axil.read(addr[15:0], data, resp, aborted);
+    if (aborted) sb.fail($sformatf("read %04h lost to reset", addr[15:0]));
+    else
+      sb.check(resp === RESP_SLVERR && data === 32'h0, $sformatf(
+               "read %04h gave %08h %s, expected 00000000 SLVERR", addr[15:0], data, resp_name(resp)
+               ));
+  endtask
+
+  task automatic cmd_counter();
+    longint unsigned         index;
+    logic            [255:0] want;
+    logic            [ 31:0] data;
+    logic            [  1:0] resp;
+    logic            [ 15:0] addr;
+    bit                      aborted;
+
+    if (!arity(2, 2) || !arg_dec(1, index) || !arg_hex(2, 8, want)) return;
+    if (index > 255) begin
+      syntax("counter index out of range");
+      return;
+    end
+    addr = 16'(REG_COUNTER_BASE + 4 * index);
+    axil.read(addr, data, resp, aborted);
+    if (aborted) sb.fail($sformatf("counter %0d read lost to reset", index));
+    else
+      sb.check(resp === RESP_OKAY && data === want[31:0], $sformatf(
+               "counter %0d is %08h %s, expected %08h", index, data, resp_name(resp), want[31:0]));
+  endtask
+
+  task automatic cmd_wait_state();
+    longint unsigned        state;
+    logic            [31:0] data;
+    logic            [ 1:0] resp;
+    bit                     aborted;
+
+    if (!arity(1, 1) || !arg_dec(1, state)) return;
+    if (state > 7) begin
+      syntax("state out of range");
+      return;
+    end
+    forever begin
+      axil.read(16'(REG_STATUS), data, resp, aborted);
+      if (aborted || resp !== RESP_OKAY) begin
+        sb.fail($sformatf(
+                "STATUS read answered %s while waiting for state %0d",
+                aborted ? "nothing (reset)" : resp_name(
+                    resp
+                ),
+                state
+                ));
+        return;
+      end
+      if (data[2:0] == 3'(state)) break;
+      repeat (poll_gap) @(posedge sys.aclk);
+    end
+    sb.pass();
+  endtask
+
+  task automatic cmd_irq();
+    longint unsigned level;
+    if (!arity(1, 1) || !arg_dec(1, level)) return;
+    sb.check(sys.irq === (level != 0), $sformatf("irq is %b, expected %0d", sys.irq, level));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Memory commands
+  // ---------------------------------------------------------------------------
+  // Burst length within the remaining beats and the 4 KB page
+  static function int unsigned burst_beats(logic [23:0] addr, int unsigned remaining);
+    int unsigned beats;
+    int unsigned room;
+    beats = $urandom_range(BURST_MAX, 1);
+    room  = (PAGE_BYTES - (int'(addr) % PAGE_BYTES) + BEAT_BYTES - 1) / BEAT_BYTES;
+    if (beats > remaining) beats = remaining;
+    if (beats > room) beats = room;
+    return beats;
+  endfunction
+
+  task automatic cmd_mem_write();
+    logic        [255:0] addr;
+    logic        [ 23:0] next;
+    int unsigned         first;
+    int unsigned         beats;
+    logic        [  3:0] id;
+    logic        [  3:0] bid;
+    logic        [  1:0] resp;
+    bit                  aborted;
+
+    if (!arity(2, 2) || !arg_hex(1, 6, addr) || !load(tokens[2], 64, 1'b0)) return;
+    next  = addr[23:0];
+    first = 0;
+    while (first < values.size()) begin
+      beats = burst_beats(next, values.size() - first);
+      id    = 4'($urandom);
+      axi.write_burst(id, next, 8'(beats - 1), SIZE_BEAT, BURST_INCR, values, first, resp, bid,
+                      aborted);
+      if (aborted) begin
+        sb.fail($sformatf("write burst at %06h lost to reset", next));
+        return;
+      end
+      sb.check(resp === RESP_OKAY && bid === id, $sformatf(
+               "write burst at %06h of %0d beats answered %s ID %h, expected OKAY ID %h",
+               next,
+               beats,
+               resp_name(
+                   resp
+               ),
+               bid,
+               id
+               ));
+      first += beats;
+      next += 24'(beats * BEAT_BYTES);
+    end
+  endtask
+
+  task automatic cmd_mem_read();
+    logic        [255:0] addr;
+    logic        [ 23:0] next;
+    int unsigned         first;
+    int unsigned         beats;
+    logic        [  3:0] id;
+    logic        [255:0] data    [$];
+    logic        [  1:0] resp    [$];
+    logic        [  3:0] rid     [$];
+    bit                  last    [$];
+    bit                  aborted;
+
+    if (!arity(2, 2) || !arg_hex(1, 6, addr) || !load(tokens[2], 64, 1'b0)) return;
+    next  = addr[23:0];
+    first = 0;
+    while (first < values.size()) begin
+      beats = burst_beats(next, values.size() - first);
+      id    = 4'($urandom);
+      axi.read_burst(id, next, 8'(beats - 1), SIZE_BEAT, BURST_INCR, data, resp, rid, last,
+                     aborted);
+      if (aborted) begin
+        sb.fail($sformatf("read burst at %06h lost to reset", next));
+        return;
+      end
+      if (data.size() != beats)
+        sb.fail($sformatf(
+                "read burst at %06h of %0d beats ended after %0d", next, beats, data.size()));
+      for (int unsigned k = 0; k < data.size(); k++) begin
+        logic [23:0] beat_addr;
+        beat_addr = next + 24'(k * BEAT_BYTES);
+        if (resp[k] !== RESP_OKAY || rid[k] !== id || last[k] != (k == beats - 1))
+          sb.fail($sformatf(
+                  "read beat at %06h answered %s ID %h RLAST %0b, expected OKAY ID %h RLAST %0b",
+                  beat_addr,
+                  resp_name(
+                      resp[k]
+                  ),
+                  rid[k],
+                  last[k],
+                  id,
+                  k == beats - 1
+                  ));
+        else
+          sb.check(data[k] === values[first+k], $sformatf(
+                   "read beat %0d at %06h\n    got      %h\n    expected %h",
+                   first + k,
+                   beat_addr,
+                   data[k],
+                   values[first+k]
+                   ));
+      end
+      first += beats;
+      next += 24'(beats * BEAT_BYTES);
+    end
+  endtask
+
+  // Optional SIZE and BURST arguments give a burst that breaks the port rules
+  function bit error_burst_args(output logic [23:0] addr, output logic [7:0] len,
+                                output logic [2:0] size, output logic [1:0] burst);
+    logic [255:0] value;
+    addr  = '0;
+    len   = '0;
+    size  = SIZE_BEAT;
+    burst = BURST_INCR;
+    if (tokens.size() != 3 && tokens.size() != 5) begin
+      syntax($sformatf("'%s' takes ADDR BEATS [SIZE BURST]", tokens[0]));
+      return 1'b0;
+    end
+    if (!arg_hex(1, 6, value)) return 1'b0;
+    addr = value[23:0];
+    if (!arg_hex(2, 3, value)) return 1'b0;
+    if (value < 1 || value > 256) begin
+      syntax("burst length outside 1 to 256 beats");
+      return 1'b0;
+    end
+    len = 8'(value - 1);
+    if (tokens.size() == 5) begin
+      if (!arg_hex(3, 1, value)) return 1'b0;
+      size = value[2:0];
+      if (!arg_hex(4, 1, value)) return 1'b0;
+      burst = value[1:0];
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic cmd_mem_write_error();
+    logic [ 23:0] addr;
+    logic [  7:0] len;
+    logic [  2:0] size;
+    logic [  1:0] burst;
+    logic [  3:0] id;
+    logic [  3:0] bid;
+    logic [  1:0] resp;
+    logic [255:0] data    [$];
+    bit           aborted;
+
+    if (!error_burst_args(addr, len, size, burst)) return;
+    for (int k = 0; k <= int'(len); k++)
+      data.push_back({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+                     });
+    id = 4'($urandom);
+    axi.write_burst(id, addr, len, size, burst, data, 0, resp, bid, aborted);
+    if (aborted) sb.fail($sformatf("write burst at %06h lost to reset", addr));
+    else
+      sb.check(resp === RESP_SLVERR && bid === id, $sformatf(
+               "write burst at %06h of %0d beats answered %s ID %h, expected SLVERR ID %h",
+               addr,
+               len + 1,
+               resp_name(
+                   resp
+               ),
+               bid,
+               id
+               ));
+  endtask
+
+  task automatic cmd_mem_read_error();
+    logic [ 23:0] addr;
+    logic [  7:0] len;
+    logic [  2:0] size;
+    logic [  1:0] burst;
+    logic [  3:0] id;
+    logic [255:0] data    [$];
+    logic [  1:0] resp    [$];
+    logic [  3:0] rid     [$];
+    bit           last    [$];
+    bit           aborted;
+
+    if (!error_burst_args(addr, len, size, burst)) return;
+    id = 4'($urandom);
+    axi.read_burst(id, addr, len, size, burst, data, resp, rid, last, aborted);
+    if (aborted) begin
+      sb.fail($sformatf("read burst at %06h lost to reset", addr));
+      return;
+    end
+    if (data.size() != int'(len) + 1)
+      sb.fail($sformatf(
+              "error burst at %06h of %0d beats ended after %0d", addr, len + 1, data.size()));
+    for (int k = 0; k < data.size(); k++)
+      sb.check(
+          resp[k] === RESP_SLVERR && rid[k] === id && last[k] == (k == int'(len)) && data[k] === '0,
+          $sformatf(
+          "error burst at %06h beat %0d answered %s ID %h RLAST %0b data %h, expected SLVERR ID %h RLAST %0b and zero",
+          addr,
+          k,
+          resp_name(
+              resp[k]
+          ),
+          rid[k],
+          last[k],
+          data[k],
+          id,
+          k == int'(len)
+          ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stream commands
+  // ---------------------------------------------------------------------------
+  task automatic cmd_queue(ao_stream_driver driver, int unsigned digits, bit framed);
+    if (!arity(1, 1) || !load(tokens[1], digits, framed)) return;
+    foreach (values[k]) driver.push(values[k], lasts[k]);
+  endtask
+
+  task automatic cmd_expect();
+    if (!arity(1, 1) || !load(tokens[1], 64, 1'b1)) return;
+    foreach (values[k]) sink.push(values[k], lasts[k]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Control commands
+  // ---------------------------------------------------------------------------
+  task automatic cmd_reset();
+    longint unsigned cycles;
+    if (!arity(1, 1) || !arg_dec(1, cycles)) return;
+    sys.aresetn <= 1'b0;
+    repeat (int'(cycles)) @(posedge sys.aclk);
+    sys.aresetn <= 1'b1;
+    repeat (2) @(posedge sys.aclk);
+  endtask
+
+  task automatic cmd_wait();
+    longint unsigned cycles;
+    if (!arity(1, 1) || !arg_dec(1, cycles)) return;
+    repeat (int'(cycles)) @(posedge sys.aclk);
+  endtask
+
+  task automatic execute();
+    case (tokens[0])
+      "reset":       cmd_reset();
+      "wr":          cmd_write(1'b0);
+      "wr_err":      cmd_write(1'b1);
+      "rd":          cmd_read();
+      "rd_err":      cmd_read_error();
+      "mem_wr":      cmd_mem_write();
+      "mem_rd":      cmd_mem_read();
+      "mem_wr_err":  cmd_mem_write_error();
+      "mem_rd_err":  cmd_mem_read_error();
+      "events":      cmd_queue(events, 32, 1'b0);
+      "invsens":     cmd_queue(invsens, 64, 1'b1);
+      "expect":      cmd_expect();
+      "wait_events": if (arity(0, 0)) while (events.busy()) @(posedge sys.aclk);
+      "wait_out":    if (arity(0, 0)) while (sink.pending()) @(posedge sys.aclk);
+      "wait_state":  cmd_wait_state();
+      "wait":        cmd_wait();
+      "counter":     cmd_counter();
+      "irq":         cmd_irq();
+      "end":         if (arity(0, 0)) ended = 1'b1;
+      default:       syntax($sformatf("unknown command '%s'", tokens[0]));
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Script
+  // ---------------------------------------------------------------------------
+  task automatic run(string path);
+    int fd;
+    int slash;
+
+    slash = -1;
+    for (int i = 0; i < path.len(); i++) if (path.getc(i) == 8'h2f) slash = i;
+    dir = slash < 0 ? "." : (slash == 0 ? "" : path.substr(0, slash - 1));
+    file = slash < 0 ? path : path.substr(slash + 1, path.len() - 1);
+    sb.where = file;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      sb.fail($sformatf("cannot open script %s", path));
+      broken = 1'b1;
+      return;
+    end
+    while (!ended && !broken && $fgets(
+        line, fd
+    ) != 0) begin
+      line_no++;
+      split(line, tokens);
+      if (tokens.size() == 0) continue;
+      while (line.len() != 0 && is_space(
+          line.getc(line.len() - 1)
+      ))
+      line = line.substr(0, line.len() - 2);
+      sb.where = $sformatf("%s:%0d", file, line_no);
+      execute();
+    end
+    $fclose(fd);
+    if (!ended && !broken) sb.fail("script ends without 'end'");
+  endtask
+endclass
