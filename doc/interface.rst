@@ -721,7 +721,9 @@ burst's ID.
 ------------
 
 Counters are 32 bits, saturate at 2^32 - 1 and are cleared by reset and by
-CTRL.COUNTER_CLEAR. Counter n is at 0x0100 + 4n.
+CTRL.COUNTER_CLEAR. Counter n is at 0x0100 + 4n. A counter shows an event at most 16 cycles after
+the word that caused it was taken, or after the sweep or drain step that
+caused it ended.
 
 .. table:: Counters
 
