@@ -1,0 +1,118 @@
+// =============================================================================
+// ao_rmw_checker.sv : accumulator read-modify-write assertions
+// =============================================================================
+module ao_rmw_checker #(
+    parameter int BANK_AW     = 10,
+    parameter int DEPTH       = 1 << BANK_AW,
+    parameter int RAM_LATENCY = 1,
+    parameter int ACC_W       = 32
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     arb_bank_valid,
+    input logic [BANK_AW+ACC_W-1:0] arb_bank_payload,
+    input logic                     dir_sel,
+    input logic                     dir_wr_en,
+    input logic [      BANK_AW-1:0] dir_wr_addr,
+    input logic [        ACC_W-1:0] dir_wr_data,
+    input logic [        ACC_W-1:0] dir_wr_mask,
+    input logic                     rmw_valid_wb,
+    input logic [      BANK_AW-1:0] rmw_addr_wb,
+    input logic [        ACC_W-1:0] rmw_data_wb,
+    input logic                     rmw_sat_pulse,
+    input logic                     rmw_inc_pulse,
+    input logic                     rmw_idle
+);
+
+  localparam logic [ACC_W-1:0] ACC_MAX = '1;
+
+  // ---------------------------------------------------------------------------
+  // Ownership
+  // ---------------------------------------------------------------------------
+  a_no_increment_in_direct :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_bank_valid |-> !dir_sel);
+
+  a_direct_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_sel |-> rmw_idle);
+
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_bank_valid && !dir_sel |-> ##(RAM_LATENCY + 1) rmw_inc_pulse);
+
+  a_inc_pulse_is_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_inc_pulse == rmw_valid_wb);
+
+  a_sat_with_inc :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_sat_pulse |-> rmw_inc_pulse);
+
+  // ---------------------------------------------------------------------------
+  // Shadow of every written word
+  // ---------------------------------------------------------------------------
+  // Each write-back must equal the last value written to its word plus its
+  // own increment, saturated. Words are checked once every bit is known.
+  logic [ACC_W-1:0] shadow     [        DEPTH];
+  logic [ACC_W-1:0] known      [        DEPTH];
+  logic [ACC_W-1:0] inc_line   [RAM_LATENCY+1];
+  logic [  ACC_W:0] sum;
+  logic [ACC_W-1:0] expected;
+  logic             word_known;
+  logic             data_ok;
+  logic             sat_ok;
+
+  initial begin
+    for (int i = 0; i < DEPTH; i++) known[i] = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    inc_line[0] <= arb_bank_payload[BANK_AW+:ACC_W];
+    for (int i = 1; i <= RAM_LATENCY; i++) inc_line[i] <= inc_line[i-1];
+  end
+
+  always_comb begin
+    sum = {1'b0, shadow[rmw_addr_wb]} + {1'b0, inc_line[RAM_LATENCY]};
+    expected = sum[ACC_W] ? ACC_MAX : sum[ACC_W-1:0];
+    word_known = (known[rmw_addr_wb] == ACC_MAX);
+    data_ok = !rmw_valid_wb || !word_known || (rmw_data_wb == expected);
+    sat_ok     = !rmw_valid_wb || !word_known
+        || (rmw_sat_pulse == ((shadow[rmw_addr_wb] != ACC_MAX) && (expected == ACC_MAX)));
+  end
+
+  always @(posedge clk) begin
+    if (dir_sel && dir_wr_en) begin
+      shadow[dir_wr_addr] <= (shadow[dir_wr_addr] & ~dir_wr_mask) | (dir_wr_data & dir_wr_mask);
+      known[dir_wr_addr]  <= known[dir_wr_addr] | dir_wr_mask;
+    end else if (!dir_sel && rmw_valid_wb) begin
+      shadow[rmw_addr_wb] <= rmw_data_wb;
+    end
+  end
+
+  a_sum_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) data_ok);
+
+  a_sat_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) sat_ok);
+
+endmodule
+
+bind ao_rmw ao_rmw_checker #(
+    .BANK_AW    (BANK_AW),
+    .DEPTH      (DEPTH),
+    .RAM_LATENCY(RAM_LATENCY),
+    .ACC_W      (ACC_W)
+) u_rmw_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .arb_bank_valid  (arb_bank_valid),
+    .arb_bank_payload(arb_bank_payload),
+    .dir_sel         (dir_sel),
+    .dir_wr_en       (dir_wr_en),
+    .dir_wr_addr     (dir_wr_addr),
+    .dir_wr_data     (dir_wr_data),
+    .dir_wr_mask     (dir_wr_mask),
+    .rmw_valid_wb    (rmw_valid_wb),
+    .rmw_addr_wb     (rmw_addr_wb),
+    .rmw_data_wb     (rmw_data_wb),
+    .rmw_sat_pulse   (rmw_sat_pulse),
+    .rmw_inc_pulse   (rmw_inc_pulse),
+    .rmw_idle        (rmw_idle)
+);

@@ -1,0 +1,3 @@
+rtl/ao_arbiter.v
+dv/checkers/ao_arbiter_checker.sv
+dv/unit/arbiter/tb_arbiter.sv

@@ -1,0 +1,168 @@
+// =============================================================================
+// ao_rmw.v : accumulator bank with read-modify-write
+// =============================================================================
+module ao_rmw #(
+    parameter integer BANK_AW     = 10,
+    parameter integer DEPTH       = 1 << BANK_AW,
+    parameter integer RAM_LATENCY = 1,
+    // Derived, keep the default
+    parameter integer ACC_W       = 32
+) (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     arb_bank_valid,
+    input  wire [BANK_AW+ACC_W-1:0] arb_bank_payload,
+    input  wire                     dir_sel,
+    input  wire                     dir_rd_en,
+    input  wire [      BANK_AW-1:0] dir_rd_addr,
+    input  wire                     dir_wr_en,
+    input  wire [      BANK_AW-1:0] dir_wr_addr,
+    input  wire [        ACC_W-1:0] dir_wr_data,
+    input  wire [        ACC_W-1:0] dir_wr_mask,
+    output wire [        ACC_W-1:0] rmw_rd_data,
+    output reg                      rmw_sat_pulse,
+    output reg                      rmw_inc_pulse,
+    output wire                     rmw_idle
+);
+
+  // ---------------------------------------------------------------------------
+  // Pipeline layout
+  // ---------------------------------------------------------------------------
+  // An increment reads its word in s0, adds in s(RAM_LATENCY) and writes in
+  // the write-back stage wb. A read issued up to RAM_LATENCY + 1 cycles after
+  // an older increment to the same word misses that write, so the results of
+  // the last RAM_LATENCY + 1 adds are kept for forwarding (history entry 0 is
+  // wb). The forward select is decided in s0 and travels with the increment.
+  localparam integer HISTORY = RAM_LATENCY + 1;
+
+  localparam [ACC_W-1:0] ACC_MAX = {ACC_W{1'b1}};
+  localparam [HISTORY-1:0] HIST_ONE = 1;
+
+  wire    [            BANK_AW-1:0] rmw_addr_s0 = arb_bank_payload[0+:BANK_AW];
+  wire    [              ACC_W-1:0] rmw_inc_s0 = arb_bank_payload[BANK_AW+:ACC_W];
+  wire                              rmw_valid_s0 = arb_bank_valid & ~dir_sel;
+
+  // Element k is stage s(k+1)
+  reg     [        RAM_LATENCY-1:0] rmw_valid_s;
+  reg     [RAM_LATENCY*BANK_AW-1:0] rmw_addr_s;
+  reg     [  RAM_LATENCY*ACC_W-1:0] rmw_inc_s;
+  reg     [RAM_LATENCY*HISTORY-1:0] rmw_fwd_s;
+
+  reg                               rmw_valid_wb;
+  reg     [            BANK_AW-1:0] rmw_addr_wb;
+  reg     [              ACC_W-1:0] rmw_data_wb;
+
+  // Element k is history entry k + 1
+  reg     [  RAM_LATENCY*ACC_W-1:0] rmw_hist;
+  wire    [      HISTORY*ACC_W-1:0] rmw_hist_all = {rmw_hist, rmw_data_wb};
+
+  // ---------------------------------------------------------------------------
+  // Forward select
+  // ---------------------------------------------------------------------------
+  // The increment in stage s(k+1) now becomes history entry k when this one
+  // adds, and the one in wb becomes the oldest entry. The youngest hit wins.
+  reg     [            HISTORY-1:0] rmw_hit_s0;
+  wire    [            HISTORY-1:0] rmw_fwd_s0 = rmw_hit_s0 & (~rmw_hit_s0 + HIST_ONE);
+  integer                           hk;
+
+  always @* begin
+    for (hk = 0; hk < RAM_LATENCY; hk = hk + 1) begin
+      rmw_hit_s0[hk] = rmw_valid_s[hk] & (rmw_addr_s[hk*BANK_AW+:BANK_AW] == rmw_addr_s0);
+    end
+    rmw_hit_s0[HISTORY-1] = rmw_valid_wb & (rmw_addr_wb == rmw_addr_s0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read stages
+  // ---------------------------------------------------------------------------
+  integer st;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_valid_s <= {RAM_LATENCY{1'b0}};
+    end else begin
+      rmw_valid_s[0] <= rmw_valid_s0;
+      for (st = 1; st < RAM_LATENCY; st = st + 1) begin
+        rmw_valid_s[st] <= rmw_valid_s[st-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    rmw_addr_s[0+:BANK_AW] <= rmw_addr_s0;
+    rmw_inc_s[0+:ACC_W]    <= rmw_inc_s0;
+    rmw_fwd_s[0+:HISTORY]  <= rmw_fwd_s0;
+    for (st = 1; st < RAM_LATENCY; st = st + 1) begin
+      rmw_addr_s[st*BANK_AW+:BANK_AW] <= rmw_addr_s[(st-1)*BANK_AW+:BANK_AW];
+      rmw_inc_s[st*ACC_W+:ACC_W]      <= rmw_inc_s[(st-1)*ACC_W+:ACC_W];
+      rmw_fwd_s[st*HISTORY+:HISTORY]  <= rmw_fwd_s[(st-1)*HISTORY+:HISTORY];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Add with saturation
+  // ---------------------------------------------------------------------------
+  localparam integer LAST = RAM_LATENCY - 1;
+
+  wire    [  ACC_W-1:0] rmw_ram_data;
+  wire    [HISTORY-1:0] rmw_fwd_add = rmw_fwd_s[LAST*HISTORY+:HISTORY];
+  wire    [  ACC_W-1:0] rmw_inc_add = rmw_inc_s[LAST*ACC_W+:ACC_W];
+  reg     [  ACC_W-1:0] rmw_base;
+  integer               fk;
+
+  always @* begin
+    rmw_base = {ACC_W{1'b0}};
+    for (fk = 0; fk < HISTORY; fk = fk + 1) begin
+      rmw_base = rmw_base | ({ACC_W{rmw_fwd_add[fk]}} & rmw_hist_all[fk*ACC_W+:ACC_W]);
+    end
+    if (~|rmw_fwd_add) rmw_base = rmw_ram_data;
+  end
+
+  wire [ACC_W:0] rmw_sum = {1'b0, rmw_base} + {1'b0, rmw_inc_add};
+  wire [ACC_W-1:0] rmw_result = rmw_sum[ACC_W] ? ACC_MAX : rmw_sum[ACC_W-1:0];
+  wire rmw_reach_max = (rmw_base != ACC_MAX) & (rmw_result == ACC_MAX);
+
+  // ---------------------------------------------------------------------------
+  // Write-back and history
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_valid_wb  <= 1'b0;
+      rmw_inc_pulse <= 1'b0;
+      rmw_sat_pulse <= 1'b0;
+    end else begin
+      rmw_valid_wb  <= rmw_valid_s[LAST];
+      rmw_inc_pulse <= rmw_valid_s[LAST];
+      rmw_sat_pulse <= rmw_valid_s[LAST] & rmw_reach_max;
+    end
+  end
+
+  always @(posedge clk) begin
+    rmw_addr_wb <= rmw_addr_s[LAST*BANK_AW+:BANK_AW];
+    rmw_data_wb <= rmw_result;
+    rmw_hist    <= rmw_hist_all[0+:RAM_LATENCY*ACC_W];
+  end
+
+  assign rmw_idle = ~|rmw_valid_s & ~rmw_valid_wb;
+
+  // ---------------------------------------------------------------------------
+  // Bank RAM
+  // ---------------------------------------------------------------------------
+  ao_ram_1r1w #(
+      .WIDTH  (ACC_W),
+      .DEPTH  (DEPTH),
+      .LATENCY(RAM_LATENCY)
+  ) u_ram (
+      .clk        (clk),
+      .ram_rd_en  (dir_sel ? dir_rd_en : rmw_valid_s0),
+      .ram_rd_addr(dir_sel ? dir_rd_addr : rmw_addr_s0),
+      .ram_rd_data(rmw_ram_data),
+      .ram_wr_en  (dir_sel ? dir_wr_en : rmw_valid_wb),
+      .ram_wr_addr(dir_sel ? dir_wr_addr : rmw_addr_wb),
+      .ram_wr_data(dir_sel ? dir_wr_data : rmw_data_wb),
+      .ram_wr_mask(dir_sel ? dir_wr_mask : ACC_MAX)
+  );
+
+  assign rmw_rd_data = rmw_ram_data;
+
+endmodule
