@@ -34,7 +34,7 @@ model-test:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
 
 sim-test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf build

@@ -25,13 +25,21 @@ those of the interface specification, section 6.
    ao_screen      scr\_          CRC, sequence, reject classes, markers
    ao_setup       set\_          endpoint tables, slopes, clip, ray record
    ao_control     ctl\_          state machine, barrier, dispatch, drain
-   ao_lane        lan\_          steppers, TOF table, slots, forward sums, increments
+   ao_lane        lan\_          slots, step order, ratio offer, lane idle
    ao_stepper     stp\_          one Joseph stepper (forward or backward)
+   ao_tof_table   tof\_          the lane's copy of the TOF table
+   ao_lane_issue  iss\_          step buffer and corner pushes
+   ao_lane_fsum   fs\_           per-slot forward sums and read counts
+   ao_lane_inc    inc\_          increment multiply and rounding
+   ao_lane_scale  lsc\_          sens build scale from mult x L
+   ao_lane_fifo   fifo\_         small flop FIFO
    ao_arbiter     arb\_          per-lane per-bank queues, matching, request crossbar
    ao_return      ret\_          image read return crossbar
    ao_ratio       rat\_          expected count, floor, reciprocal, scale
    ao_rmw         rmw\_          accumulator bank with read-modify-write
    ao_sweep       swp\_          update sweep, clear and flush
+   ao_sweep_update swu\_         update of one voxel
+   ao_sweep_sens  sws\_          sens output of one voxel
    ao_hostmem     hm\_           AXI4 image and accumulator access
    ao_regs        reg\_          AXI4-Lite registers, counters, table writes
    ao_recip       rcp\_          table-seeded Newton reciprocal
@@ -114,9 +122,11 @@ room in the output register.
 --------------------
 
 The setup reads the in-ring table (a 1R1W RAM, two reads an event) and the
-ring table (flops), takes one event every two cycles or better and emits one
-record for each event with a non-empty range and each marker, in order.
-Events with an empty range are dropped and counted.
+ring table (flops), takes one event every two cycles and emits one record
+for each event with a non-empty range and each marker, in order. Events with
+an empty range are dropped and counted. The pipeline cannot stall. It ends in
+a 32-entry output FIFO, and ``set_ready`` comes from a flop that counts the
+events in flight against the free FIFO entries.
 
 .. table:: ao_setup outputs
 
@@ -158,19 +168,28 @@ Table write bus (from ao_regs, also to the lanes): ``reg_tbl_wr``,
    ctl_run_clear           1          pulse, hardware clears CTRL.RUN
    ctl_subset_next         1          pulse, SUBSET_NEXT advances
    ctl_subset_err          1          pulse, subset index error
+   ctl_cmd_pending         1          a command waits in IDLE, no new host burst
+   ctl_acc_dirty           1          STATUS.ACC_DIRTY
+   ctl_sticky_set          7          sticky set pulses
+   ctl_cnt_add             21 x 8     counter increments
    ======================= ========== ==============================================
 
 Inputs: ``reg_run``, ``reg_clear_pending``, ``reg_flush_pending``,
 ``hm_burst_open``, ``set_*``, ``lan_rec_ready``, ``lan_idle``, ``arb_idle``
 (both sides), ``rat_idle``, ``rmw_idle`` (all banks), ``scr_busy``,
 ``set_busy``, ``swp_done``, ``swp_frame_err``, ``swp_flush_done``,
-``rmw_dirty``.
+``rmw_inc_pulse`` (any bank) and ``hm_acc_write_nonzero``. DRAIN ends only
+after every idle input has been high for four cycles in a row, which covers
+the cycle in which a record or a result passes between two units.
 
 4.4 Lanes and arbiter
 ---------------------
 
 A lane has four ports on each side, port p serving the banks with b mod 4 =
-p. It pushes at most four corners a cycle, never two into one bank. A push
+p. It pushes at most four corners a cycle, never two into one bank. Push
+slot k carries corner k, whatever its bank, and the arbiter steers it by its
+bank number. Entries are listed from the most significant field, so the
+word address is always in the low bits of a push. A push
 into a queue is allowed when that queue's registered full flag is low, and
 the arbiter takes every push it is offered.
 
@@ -244,7 +263,7 @@ Registers: IMG_FRAC, ACC_FRAC, FLOOR.
 ``ao_sweep`` and ``ao_hostmem`` each drive sixteen image bank ports
 (``*_img_rd_en``, ``_rd_addr``, ``_wr_en``, ``_wr_addr``, ``_wr_data``,
 ``_wr_mask``) and sixteen accumulator direct ports (the same, 32 bits wide)
-and read ``img_rd_data`` and ``rmw_rd_data``. The sweep is started by
+and read ``img_rd_data`` and ``acc_rd_data`` (the banks' ``rmw_rd_data``). The sweep is started by
 ``ctl_sweep_start`` and answers ``swp_done``, ``swp_frame_err``,
 ``swp_update_sat_add`` (0 to 16 a cycle), ``swp_flush_done`` and
 ``swp_flushing``. The host port serves bursts when ``ctl_state`` is IDLE and

@@ -5,6 +5,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -79,8 +80,11 @@ def run(test, build):
         result = subprocess.run(cmd, shell=True, cwd=ROOT, capture_output=True,
                                 text=True, timeout=TIMEOUT_S)
         text = result.stdout + result.stderr
-        passed = result.returncode == 0 and "TEST PASSED" in text \
-            and "TEST FAILED" not in text
+        summary = re.findall(r"(\d+) passed, (\d+) failed", text)
+        passed = (result.returncode == 0 and "TEST FAILED" not in text
+                  and ("TEST PASSED" in text
+                       or (summary and all(int(f) == 0 and int(p) > 0
+                                           for p, f in summary))))
     except subprocess.TimeoutExpired:
         text, passed = "time-out after %d s\n" % TIMEOUT_S, False
     except RuntimeError as error:
