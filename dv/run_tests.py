@@ -60,7 +60,7 @@ def command(test, build):
         files = TOP_FILES
         top = "tb_top"
         case_dir = os.path.join(build, "cases", test["case"])
-        plusargs.append("+case=" + case_dir)
+        plusargs.append("+case=" + os.path.join(case_dir, "script.txt"))
     else:
         files = test["files"].split(",")
         top = test["top"]

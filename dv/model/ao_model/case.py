@@ -212,6 +212,8 @@ class Session:
         self.emit("events", name)
         if wait:
             self.emit("wait_events")
+            # counters may trail the last word by up to 16 cycles
+            self.emit("wait 16")
         return results
 
     def wait_out(self):
@@ -466,7 +468,10 @@ def build_corners(session, desc):
     for ring_a, index_a, ring_b, index_b in corner_lors(scanner, size):
         for tof_value in tofs:
             for swap in (False, True):
-                ends = (ring_b, index_b, ring_a, index_a) if swap else                     (ring_a, index_a, ring_b, index_b)
+                if swap:
+                    ends = (ring_b, index_b, ring_a, index_a)
+                else:
+                    ends = (ring_a, index_a, ring_b, index_b)
                 mult = 1 << 20
                 add = 0 if tof_value % 80 else 1 << 12
                 words.append(wd.event_word(*ends, tof_value, mult, add))
@@ -524,47 +529,61 @@ def faulty_word(kind, clean, regs, rng):
     return wd.event_word(**fields)
 
 
-def faulted_stream(clean, regs, rng, rate, first_seq):
-    """Number a clean list with injected faults in every class.
+def reject_classes(sens):
+    return tuple(kind for kind in REJECT_CLASSES if not (sens and kind == "TOF"))
+
+
+def injection_count(rate, clean, classes):
+    """Words per class so that each class is at least rate of all words."""
+    share = rate * len(classes)
+    if share >= 0.5:
+        raise CaseError("reject rate too high for one injection per gap")
+    return max(1, int(math.ceil(rate * clean / (1.0 - share))))
+
+
+def crc_fault(word, rng):
+    """Flip one to three bits of a sealed word until its CRC fails."""
+    while True:
+        bad = word
+        for bit in rng.choice(128, int(rng.integers(1, 4)), replace=False):
+            bad ^= 1 << int(bit)
+        if not wd.crc_ok(bad):
+            return bad
+
+
+def faulted_stream(clean, regs, rng, rate, first_seq, sens=False):
+    """Number a faulted stream the way the link would and strip it.
 
     Returns the faulted stream, the clean stream (the faulted one without the
     injected words) and the count of each class.
     """
-    count = max(1, int(round(rate * len(clean))))
+    classes = reject_classes(sens)
+    count = injection_count(rate, len(clean), classes)
     slots = []
-    for kind in REJECT_CLASSES:
+    for kind in classes:
         slots += [kind] * count
     rng.shuffle(slots)
-    # One injection at most between two clean words, so stale words never
-    # form a run, and none before the word that seeds the sequence.
+    # One injection at most between two clean words, so a stale word is
+    # always a run of one, and none before the word that seeds the sequence.
     positions = rng.choice(np.arange(1, len(clean)), len(slots), replace=False)
     plan = {int(p): kind for p, kind in zip(positions, slots)}
     seq = first_seq
     faulted = []
     kept = []
-    injected = {kind: 0 for kind in REJECT_CLASSES}
+    injected = {kind: 0 for kind in classes}
     for k, word in enumerate(clean):
         kind = plan.get(k)
+        if kind == "STALE":
+            behind = int(rng.integers(1, 128))
+            donor = clean[int(rng.integers(len(clean)))]
+            faulted.append(wd.with_seq(donor, seq - behind))
+        elif kind == "CRC":
+            faulted.append(crc_fault(wd.with_seq(word, seq), rng))
+            seq += 1
+        elif kind is not None:
+            faulted.append(wd.with_seq(faulty_word(kind, word, regs, rng), seq))
+            seq += 1
         if kind is not None:
-            if kind == "STALE":
-                behind = int(rng.integers(1, 128))
-                faulted.append(wd.with_seq(clean[int(rng.integers(len(clean)))],
-                                           seq - behind))
-            elif kind == "CRC":
-                if rng.integers(8) == 0:
-                    bad = 0
-                else:
-                    bad = wd.with_seq(clean[int(rng.integers(len(clean)))], seq)
-                    while wd.crc_ok(bad):
-                        for bit in rng.choice(128, int(rng.integers(1, 4)),
-                                              replace=False):
-                            bad ^= 1 << int(bit)
-                faulted.append(bad)
-                seq += 1
-            else:
-                faulted.append(wd.with_seq(faulty_word(kind, word, regs, rng),
-                                           seq))
-                seq += 1
             injected[kind] += 1
         sealed = wd.with_seq(word, seq)
         seq += 1
@@ -587,7 +606,7 @@ def build_rejects(session, desc):
     clean = [wd.put(word, wd.GATE, int(session.rng.choice(open_gates)))
              for word in clean]
     faulted, kept, injected, seq = faulted_stream(
-        clean, model.reg, session.rng, desc.get("rate", 0.05), 0)
+        clean, model.reg, session.rng, desc.get("rate", 0.05), 0, model.sens)
 
     # Reference run of the clean stream on a copy of the model
     reference = copy.deepcopy(model)
@@ -606,7 +625,7 @@ def build_rejects(session, desc):
     session.stream(faulted)
     if model.acc != reference.acc:
         raise CaseError("faulted and clean streams give different accumulators")
-    for kind in REJECT_CLASSES:
+    for kind in injected:
         counted = model.counters[tm.CNT["REJECT_" + kind]]
         if counted != injected[kind]:
             raise CaseError("%s: %d injected, %d counted"
@@ -795,6 +814,17 @@ def build_framing(session, desc):
                                    [marker(session, 0)]))
     session.wait_out()
     session.emit("wait_state", STATE_CODE["RUN"])
+    session.counters()
+
+    session.comment("pass-through sweep with early tlast")
+    session.invsens(frame[:cut] + [(frame[cut][0], True)])
+    session.stream(stream.numbered([marker(session, 0)]))
+    session.wait_out()
+    session.emit("wait_state", STATE_CODE["IDLE"])
+    if model.counters[tm.CNT["EMPTY_SUBSETS"]] != 1:
+        raise CaseError("the last sweep did not pass the image through")
+    session.rd(tm.CTRL, 0x1)
+    session.sticky()
     finish(session)
 
 
@@ -845,6 +875,287 @@ def build_sens(session, desc):
     finish(session)
 
 
+# -----------------------------------------------------------------------------
+# Order freedom: one event set in two orders must give the same results
+# -----------------------------------------------------------------------------
+def same_results(model, reference, label):
+    if model.acc != reference.acc:
+        raise CaseError("%s: accumulators differ between orders" % label)
+    if model.image != reference.image:
+        raise CaseError("%s: images differ between orders" % label)
+    if model.counters != reference.counters or model.sticky != reference.sticky:
+        raise CaseError("%s: counters differ between orders" % label)
+
+
+def replay_subset(model, words, marker_word, invsens):
+    """Take a subset on a copy of a model that is in RUN."""
+    reference = copy.deepcopy(model)
+    for word in words:
+        reference.take(word)
+    reference.stop()
+    acc = list(reference.acc)
+    reference.invsens_queue.extend(invsens)
+    reference.write_reg(tm.CTRL, 1)
+    reference.command_idle()
+    reference.take(marker_word)
+    return reference, acc
+
+
+def subset_in_order(session, stream, words, invsens, reference_words, label):
+    """One subset in script order, checked against another order.
+
+    The accumulator is read at a RUN clear before the marker, and the copy
+    that takes reference_words must match the model to the bit.
+    """
+    model = session.model
+    first = stream.seq
+    numbered = stream.numbered(words)
+    marker_word = stream.number(wd.subset_marker(model.reg["SUBSET_NEXT"]))
+    reference_numbered = ev.Stream(first).numbered(reference_words)
+    frame = wd.frame_beats(invsens)
+
+    session.comment("events of the %s subset" % label)
+    session.run()
+    reference, reference_acc = replay_subset(model, reference_numbered,
+                                             marker_word, frame)
+    session.stream(numbered)
+    session.stop()
+    if model.acc != reference_acc:
+        raise CaseError("%s: accumulators differ between orders" % label)
+    session.rd(tm.STATUS)
+    session.counters()
+    session.check_acc()
+
+    session.comment("subset end and update sweep")
+    session.invsens(frame)
+    session.run()
+    session.stream([marker_word])
+    session.wait_out()
+    session.emit("wait_state", STATE_CODE["RUN"])
+    same_results(model, reference, label)
+    if model.outputs[-1] != reference.outputs[-1]:
+        raise CaseError("%s: output frames differ between orders" % label)
+
+
+def subset_invsens_of(session, words, image):
+    """Inverse sensitivity sized on the subset itself, UPDATE_SHIFT set."""
+    numbered = ev.Stream(0).numbered(words)
+    _, float_acc = Projector(session.model).subset(numbered, image)
+    invsens, frac = invsens_image(session, float_acc)
+    set_update_shift(session, frac)
+    return invsens
+
+
+def hot_sphere(session, desc):
+    size = session.size
+    offset = desc.get("hot_offset", [4.0, -3.0, 1.0])
+    center = [size.center[k] + offset[k] for k in range(3)]
+    return ev.Sphere(center, desc.get("hot_radius", 1.5))
+
+
+def build_shuffle(session, desc):
+    scanner, _ = start(session, desc)
+    model = session.model
+    image = uniform_image(session)
+    session.load_image(image)
+    session.clear_acc()
+    generator = ev.Generator(scanner, model.reg, session.rng)
+    phantom = ev.Cylinder(session.size, desc.get("phantom_radius", 14.0))
+    sets = [("cylinder", generator.events(phantom, desc["events"]))]
+    sets.append(("hot region",
+                 generator.events(hot_sphere(session, desc),
+                                  desc["hot_events"])))
+    shuffler = np.random.default_rng(desc.get("shuffle_seed", 1))
+    stream = ev.Stream(0)
+    for label, words in sets:
+        order = shuffler.permutation(len(words))
+        shuffled = [words[int(k)] for k in order]
+        if label != "cylinder":
+            session.stop()
+        invsens = subset_invsens_of(session, words, model.image)
+        subset_in_order(session, stream, shuffled, invsens, words, label)
+    session.summary["order_checked"] = [label for label, _ in sets]
+    finish(session)
+
+
+# -----------------------------------------------------------------------------
+# Saturation: a hot region that saturates the accumulator, in two orders
+# -----------------------------------------------------------------------------
+def build_saturate(session, desc):
+    scanner, _ = start(session, desc)
+    model = session.model
+    image = uniform_image(session, desc.get("image_value", 1.0))
+    session.load_image(image)
+    session.clear_acc()
+    generator = ev.Generator(scanner, model.reg, session.rng)
+    words = generator.events(hot_sphere(session, desc), desc["events"])
+    order = np.random.default_rng(desc.get("shuffle_seed", 1)).permutation(
+        len(words))
+    shuffled = [words[int(k)] for k in order]
+    invsens = subset_invsens_of(session, words, image)
+    stream = ev.Stream(0)
+
+    subset_in_order(session, stream, words, invsens, shuffled, "first order")
+    first = dict(image=list(model.image), counters=list(model.counters),
+                 sticky=model.sticky, output=model.outputs[-1])
+    saturated = model.counters[tm.CNT["ACC_SATURATED"]]
+    if saturated == 0:
+        raise CaseError("no accumulator voxel saturated")
+    session.sticky()
+
+    session.comment("same state, second order")
+    session.stop()
+    session.load_image(image)
+    session.wr(tm.STICKY, 0x7F)
+    session.wr(tm.CTRL, 0x4)
+    session.counters()
+    subset_in_order(session, stream, shuffled, invsens, words, "second order")
+    if model.image != first["image"] or model.counters != first["counters"] or \
+            model.sticky != first["sticky"] or model.outputs[-1] != first["output"]:
+        raise CaseError("the two orders give different results")
+    session.summary["acc_saturated"] = saturated
+    session.summary["update_saturations"] = \
+        model.counters[tm.CNT["UPDATE_SATURATIONS"]]
+    finish(session)
+
+
+# -----------------------------------------------------------------------------
+# Reset in mid-stream, then a fresh configuration and a full subset
+# -----------------------------------------------------------------------------
+def reset_values(session):
+    """Read back every register and counter after a reset."""
+    for offset in sorted(tm.CONFIG):
+        session.rd(offset)
+    for name in ("CTRL", "STATUS", "STICKY", "IRQ_ENABLE", "TIME_LO",
+                 "TIME_HI"):
+        session.rd(tm.REG[name])
+    session.counters()
+    session.emit("irq", 0)
+
+
+def read_only_writes(session):
+    """Writes to read-only registers and zero ring and crystal counts."""
+    for name in ("ID", "HW_UNITS", "STATUS", "TIME_LO"):
+        session.wr(tm.REG[name], 0xFFFFFFFF)
+        session.rd(tm.REG[name])
+    session.wr(tm.COUNTER_BASE + 4 * tm.CNT["SWEEPS"], 0x5)
+    session.emit("counter", tm.CNT["SWEEPS"], "0")
+    for name in ("RING_COUNT", "CRYSTALS_PER_RING"):
+        session.wr(tm.REG[name], 0)
+        session.rd(tm.REG[name])
+
+
+def build_reset(session, desc):
+    scanner, regs = start(session, desc)
+    model = session.model
+    image = uniform_image(session)
+    session.load_image(image)
+    session.clear_acc()
+    generator = ev.Generator(scanner, model.reg, session.rng)
+    phantom = ev.Cylinder(session.size, desc.get("phantom_radius", 14.0))
+    words = generator.events(phantom, desc["events"])
+
+    session.comment("settings that reset must undo")
+    session.configure(desc.get("first_registers", {}))
+    session.wr(tm.IRQ_ENABLE, 0x7F)
+    session.wr(tm.CTRL, 0x2)
+    model.command_idle()
+    session.emit("wait_state", STATE_CODE["CLEAR"])
+    session.emit("wait_state", STATE_CODE["IDLE"])
+    session.emit("irq", 1)
+
+    session.comment("part of a subset, then reset with work in flight")
+    cut = desc.get("cut", len(words) // 2)
+    part = list(words[:cut])
+    part.insert(cut // 2, wd.time_marker(0x0A5A5A5A5A5A))
+    session.run()
+    session.stream(ev.Stream(desc.get("first_seq", 77)).numbered(part))
+    session.reset(desc.get("reset_cycles", 3))
+    reset_values(session)
+    read_only_writes(session)
+
+    session.comment("image banks keep their contents")
+    session.check_image()
+
+    session.comment("fresh configuration, tables kept")
+    session.configure(regs)
+    session.clear_acc()
+    session.check_acc()
+    session.accepted_log = []
+    one_subset(session, words, image)
+
+
+# -----------------------------------------------------------------------------
+# Robustness: faulted stream against its clean copy, image and counters
+# -----------------------------------------------------------------------------
+EVENT_COUNTERS = ("EVENTS_ACCEPTED", "SUBSET_MARKERS", "TIME_MARKS",
+                  "EMPTY_RANGE", "RATIO_CLAMPS", "ACC_SATURATED",
+                  "UPDATE_SATURATIONS", "FRAME_ERRORS", "EMPTY_SUBSETS",
+                  "SWEEPS", "SUBSET_ERRORS")
+
+
+def build_robust(session, desc):
+    scanner, _ = start(session, desc)
+    model = session.model
+    if model.reg["RING_COUNT"] >= 128 and model.reg["CRYSTALS_PER_RING"] >= 1024:
+        raise CaseError("the geometry leaves no crystal range class")
+    image = uniform_image(session)
+    session.load_image(image)
+    session.clear_acc()
+
+    generator = ev.Generator(scanner, model.reg, session.rng)
+    phantom = ev.Cylinder(session.size, desc.get("phantom_radius", 14.0))
+    clean = generator.events(phantom, desc["events"])
+    open_gates = [g for g in range(16) if (model.reg["GATE_MASK"] >> g) & 1]
+    clean = [wd.put(word, wd.GATE, int(session.rng.choice(open_gates)))
+             for word in clean]
+    rate = desc.get("rate", 0.05)
+    faulted, kept, injected, seq = faulted_stream(
+        clean, model.reg, session.rng, rate, desc.get("first_seq", 0),
+        model.sens)
+    marker_word = wd.with_seq(wd.subset_marker(0), seq)
+    invsens = subset_invsens_of(session, kept, image)
+    frame = wd.frame_beats(invsens)
+
+    session.comment("faulted stream, %d words" % len(faulted))
+    session.run()
+    reference, reference_acc = replay_subset(model, kept, marker_word, frame)
+    session.stream(faulted)
+    session.stop()
+    if model.acc != reference_acc:
+        raise CaseError("faulted and clean streams give different accumulators")
+    session.counters()
+    session.check_acc()
+
+    session.comment("subset end and update sweep")
+    session.invsens(frame)
+    session.run()
+    session.stream([marker_word])
+    session.wait_out()
+    session.emit("wait_state", STATE_CODE["RUN"])
+
+    if model.image != reference.image or \
+            model.outputs[-1] != reference.outputs[-1]:
+        raise CaseError("faulted and clean streams give different images")
+    for name in EVENT_COUNTERS:
+        if model.counters[tm.CNT[name]] != reference.counters[tm.CNT[name]]:
+            raise CaseError("%s differs from the clean stream" % name)
+    for kind, count in injected.items():
+        counted = model.counters[tm.CNT["REJECT_" + kind]]
+        if counted != count:
+            raise CaseError("%s: %d injected, %d counted" % (kind, count, counted))
+        if count < rate * (len(faulted) + 1):
+            raise CaseError("%s: %d injected, below the rate" % (kind, count))
+    expected_words = len(faulted) + 1
+    if model.counters[tm.CNT["WORDS_RECEIVED"]] != expected_words or \
+            model.counters[tm.CNT["WORDS_LOST"]] != 0 or \
+            model.counters[tm.CNT["RESYNCS"]] != 0:
+        raise CaseError("faulted stream lost or resynchronized words")
+    session.summary["injected"] = injected
+    session.summary["stream_words"] = expected_words
+    finish(session)
+
+
 BUILDERS = {
     "smoke": build_smoke,
     "corners": build_corners,
@@ -852,6 +1163,10 @@ BUILDERS = {
     "markers": build_markers,
     "framing": build_framing,
     "sens": build_sens,
+    "shuffle": build_shuffle,
+    "saturate": build_saturate,
+    "reset": build_reset,
+    "robust": build_robust,
 }
 
 

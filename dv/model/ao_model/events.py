@@ -59,6 +59,20 @@ class Structured(Cylinder):
         return 1.0
 
 
+class Sphere:
+    """Small uniform sphere, for events that meet on the same voxels."""
+
+    def __init__(self, center, radius):
+        self.center = np.array(center, dtype=np.float64)
+        self.radius = radius
+
+    def sample(self, rng):
+        while True:
+            offset = rng.uniform(-self.radius, self.radius, 3)
+            if float(np.dot(offset, offset)) <= self.radius ** 2:
+                return self.center + offset
+
+
 # -----------------------------------------------------------------------------
 # Coincidences
 # -----------------------------------------------------------------------------

@@ -119,7 +119,9 @@ class Scanner:
 # TOF kernel and table
 # -----------------------------------------------------------------------------
 TOF_ENTRIES = 128
-TOF_VALUE_MAX = (1 << 18) - 1
+TOF_FRAC = 24
+TOF_ONE = 1 << TOF_FRAC
+TOF_VALUE_MASK = (1 << 25) - 1
 EDGE = math.exp(-4.5)
 
 
@@ -129,23 +131,13 @@ def kernel(a):
 
 
 def tof_table():
-    """VALUE and CHORD lists.
-
-    VALUE[0] would be 2^18, which does not fit the 18-bit field, so every
-    value is limited to 2^18 - 1.
-    """
-    raw = [round_half_up((1 << 18) * kernel(3.0 * k / TOF_ENTRIES))
-           for k in range(TOF_ENTRIES + 1)]
-    values = [min(v, TOF_VALUE_MAX) for v in raw[:TOF_ENTRIES]]
-    after = values[1:] + [raw[TOF_ENTRIES]]
-    chords = [max(min(after[k] - values[k], 8191), -8192)
-              for k in range(TOF_ENTRIES)]
-    return values, chords
+    """VALUE[k] in Q.24, rounded half up. VALUE[0] is exactly 2^24."""
+    return [round_half_up(TOF_ONE * kernel(3.0 * k / TOF_ENTRIES))
+            for k in range(TOF_ENTRIES)]
 
 
 def tof_words():
-    values, chords = tof_table()
-    return [(v & 0x3FFFF) | ((c & 0x3FFF) << 18) for v, c in zip(values, chords)]
+    return [value & TOF_VALUE_MASK for value in tof_table()]
 
 
 # -----------------------------------------------------------------------------
@@ -159,7 +151,3 @@ def tof_settings(sigma_voxels=SIGMA_VOXELS, bin_voxels=0.25):
     return dict(tof_bin=round_half_up(bin_voxels * 65536), tof_window=window,
                 tof_scale=scale)
 
-
-def table_sigma(tof_scale):
-    """Sigma in voxels that a TOF_SCALE value stands for."""
-    return TOF_ENTRIES / (3.0 * tof_scale / 65536.0)

@@ -19,13 +19,24 @@ class Projector:
         self.reg = model.reg
         self.tof_en = model.tof_enabled()
         self.sens = model.sens
-        self.sigma = geo.table_sigma(self.reg["TOF_SCALE"]) if self.tof_en \
-            else None
+        self.entries_per_voxel = self.reg["TOF_SCALE"] / 65536.0
+        if self.tof_en:
+            values = [word & geo.TOF_VALUE_MASK for word in model.tof_words]
+            self.table = np.array(values + [0], dtype=np.float64) / geo.TOF_ONE
         self.tof_bin = self.reg["TOF_BIN"] / 65536.0
 
     def endpoint(self, ring, index):
         x, y = self.inring[index]
         return np.array([x, y, self.ring[ring]], dtype=np.float64) / geo.COORD_ONE
+
+    def tof_kernel(self, arg):
+        """TOF table values as reals, linearly interpolated."""
+        inside = arg < geo.TOF_ENTRIES
+        index = np.where(inside, np.floor(arg), 0).astype(np.int64)
+        fraction = np.where(inside, arg - index, 0.0)
+        low = self.table[index]
+        high = self.table[index + 1]
+        return np.where(inside, low + (high - low) * fraction, 0.0)
 
     def ray(self, ring_a, index_a, ring_b, index_b, tof):
         """Voxel indices and system matrix elements of one LOR."""
@@ -56,9 +67,8 @@ class Projector:
         if self.tof_en:
             middle = ua + 0.5 * du
             along = (plane - middle) * length * np.sign(du)
-            arg = np.abs(along - tof * self.tof_bin) / self.sigma
-            tof_weight = np.maximum(np.exp(-0.5 * arg * arg) - geo.EDGE, 0.0) \
-                / (1.0 - geo.EDGE)
+            arg = np.abs(along - tof * self.tof_bin) * self.entries_per_voxel
+            tof_weight = self.tof_kernel(arg)
         else:
             tof_weight = np.ones(nu)
 

@@ -17,6 +17,8 @@ SLVERR = "slverr"
 ACC_MAX = (1 << 32) - 1
 VOXEL_MAX = 65535
 COUNTER_MAX = (1 << 32) - 1
+WEIGHT_ONE = 1 << 24
+TOF_VALUE_MASK = (1 << 25) - 1
 
 COUNTERS = [
     "WORDS_RECEIVED", "EVENTS_ACCEPTED", "REJECT_CRC", "REJECT_STALE",
@@ -75,9 +77,9 @@ Record = namedtuple("Record", "axis start steps pv pw sv sw targ tstep length "
 
 def _limit(name, value):
     if name == "RING_COUNT":
-        return min(value, 128)
+        return min(max(value, 1), 128)
     if name == "CRYSTALS_PER_RING":
-        return min(value, 1024)
+        return min(max(value, 1), 1024)
     if name in ("NEAR_MIN", "RESYNC_LENGTH", "FLOOR"):
         return max(value, 1)
     return value
@@ -182,6 +184,11 @@ class Model:
             return ("ring", (addr - RING_TABLE) // 4)
         return None
 
+    @staticmethod
+    def _read_only(addr):
+        return addr in (0x0, 0x4, 0x8, 0xC, STATUS, 0x70, 0x74) or \
+            COUNTER_BASE <= addr < COUNTER_BASE + 4 * len(COUNTERS)
+
     def write_reg(self, addr, data, strobe=0xF):
         addr &= 0xFFFC
         mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
@@ -211,6 +218,8 @@ class Model:
             old = self.reg[name]
             value = ((old & ~mask) | (data & mask)) & field_mask
             self.reg[name] = _limit(name, value)
+            return OKAY
+        if self._read_only(addr):
             return OKAY
         slot = self._table_slot(addr)
         if slot is not None:
@@ -472,19 +481,24 @@ class Model:
     # -------------------------------------------------------------------------
     # Steps and weights
     # -------------------------------------------------------------------------
+    def table_value(self, index):
+        if index == 128:
+            return 0
+        word = self.tof_words[index]
+        if word is None:
+            raise ModelError("TOF table entry used before it was written")
+        return word & TOF_VALUE_MASK
+
     def tof_weight(self, arg):
         magnitude = abs(arg)
         if magnitude >= 128 << 16:
             return 0
         j = magnitude >> 16
         g = (magnitude >> 6) & 1023
-        word = self.tof_words[j]
-        if word is None:
-            raise ModelError("TOF table entry used before it was written")
-        value = word & 0x3FFFF
-        chord = wd.signed(word >> 18, 14)
+        value = self.table_value(j)
+        chord = self.table_value(j + 1) - value
         weight = value + ((chord * g) >> 10)
-        return min(max(weight, 0), 1 << 18)
+        return min(max(weight, 0), WEIGHT_ONE)
 
     def corners(self, rec):
         """List of (linear voxel index, corner weight W) of every used corner."""
@@ -500,7 +514,8 @@ class Model:
             fv = (pv >> 8) & 0xFFFF
             iw = pw >> 24
             fw = (pw >> 8) & 0xFFFF
-            t = self.tof_weight(rec.targ + n * rec.tstep) if tof_en else 1 << 18
+            t = self.tof_weight(rec.targ + n * rec.tstep) if tof_en \
+                else WEIGHT_ONE
             cv = (1 << 16) - fv
             cw = (1 << 16) - fw
             for ov, ow, av, aw in ((0, 0, cv, cw), (1, 0, fv, cw),
@@ -509,7 +524,7 @@ class Model:
                 w = iw + ow
                 if not (0 <= v < nv and 0 <= w < nw):
                     continue
-                weight = (((av * aw) >> 14) * t) >> 12
+                weight = (((av * aw) >> 14) * t) >> 18
                 if weight == 0:
                     continue
                 if rec.axis == 0:

@@ -2,6 +2,9 @@
 # test_accuracy.py : fixed point against the float64 projector
 # =============================================================================
 import json
+import pathlib
+
+import pytest
 
 from ao_model.case import generate
 
@@ -31,13 +34,17 @@ def test_structured_phantom(tmp_path):
     assert summary["image_rms_relative"] < 1e-3
 
 
-def test_script_contract(tmp_path):
-    run_case(tmp_path, events=50)
+CASES = sorted((pathlib.Path(__file__).resolve().parents[2] / "tests" /
+                "cases").glob("*.json"))
+
+
+def check_script(tmp_path):
     commands = {"reset", "wr", "wr_err", "rd", "rd_err", "mem_wr", "mem_rd",
                 "mem_wr_err", "mem_rd_err", "events", "invsens", "expect",
                 "wait_events", "wait_out", "wait_state", "wait", "counter",
-                "end"}
+                "irq", "end"}
     lines = (tmp_path / "script.txt").read_text().splitlines()
+    assert lines[0].startswith("# case") and lines[1].startswith("reset ")
     assert lines[-1] == "end"
     for line in lines:
         line = line.split("#", 1)[0].split()
@@ -54,3 +61,32 @@ def test_script_contract(tmp_path):
                 int(digits, 16)
                 if line[0] in ("invsens", "expect"):
                     assert row.split()[1] in ("0", "1")
+
+
+def test_script_contract(tmp_path):
+    run_case(tmp_path, events=50)
+    check_script(tmp_path)
+
+
+@pytest.mark.parametrize("path", CASES, ids=[p.stem for p in CASES])
+def test_case(tmp_path, path):
+    """Every case is written, keeps the script contract and its targets."""
+    desc = json.loads(path.read_text())
+    assert desc["name"] == path.stem
+    summary = generate(desc, str(tmp_path)).summary
+    check_script(tmp_path)
+    if "forward_worst_relative" in summary:
+        print("%s: forward worst %.3g, image RMS %.3g"
+              % (path.stem, summary["forward_worst_relative"],
+                 summary["image_rms_relative"]))
+        assert summary["forward_over_limit"] == 0
+        assert summary["forward_worst_relative"] < 2.0 ** -10
+        assert summary["image_rms_relative"] < 1e-3
+
+
+def test_shuffle_uses_smoke_events():
+    by_name = {p.stem: json.loads(p.read_text()) for p in CASES}
+    smoke, shuffle = by_name["smoke_4lane"], by_name["shuffle_4lane"]
+    for key in ("size", "seed", "events", "phantom", "registers", "scanner",
+                "phantom_radius"):
+        assert smoke.get(key) == shuffle.get(key), key

@@ -210,3 +210,110 @@ def test_early_tlast(cut):
     assert model.image[:updated] == [2048] * updated
     assert model.image[updated:] == [1024] * (model.size.nvox - updated)
     assert model.acc == [0] * model.size.nvox
+
+
+# -----------------------------------------------------------------------------
+# TOF table and weights
+# -----------------------------------------------------------------------------
+def test_tof_table_values():
+    values = geo.tof_table()
+    assert values[0] == 1 << 24
+    assert all(0 <= v <= 1 << 24 for v in values)
+    assert all(a >= b for a, b in zip(values, values[1:]))
+    for k in (1, 40, 127):
+        exact = geo.kernel(3.0 * k / 128) * (1 << 24)
+        assert abs(values[k] - exact) <= 0.5
+
+
+def test_tof_weight_interpolation():
+    model, _ = pnr_model()
+    values = geo.tof_table()
+    assert model.tof_weight(0) == 1 << 24
+    assert model.tof_weight(-(5 << 16)) == values[5]
+    half = (7 << 16) + (512 << 6)
+    assert model.tof_weight(half) == values[7] + ((values[8] - values[7]) >> 1)
+    # the last entry falls towards VALUE[128] = 0
+    last = (127 << 16) + (1023 << 6)
+    assert model.tof_weight(last) == values[127] + ((-values[127] * 1023) >> 10)
+    assert model.tof_weight(128 << 16) == 0
+
+
+def test_tof_weight_clamped():
+    model, _ = pnr_model()
+    model.tof_words[3] = (1 << 25) - 1
+    assert model.tof_weight(3 << 16) == 1 << 24
+    model.tof_words[3] = (1 << 32) - 1      # bits above the field are ignored
+    assert model.tof_weight(3 << 16) == 1 << 24
+
+
+def test_sens_weight_is_one():
+    model, _ = pnr_model(sens=True)
+    rec = model.setup(12, 0, 12, 128, 300, 1 << 20, 0)
+    assert rec.targ == 0 and rec.tstep == 0
+    assert sum(w for _, w in model.corners(rec)) == 32 * (1 << 24)
+
+
+# -----------------------------------------------------------------------------
+# Registers
+# -----------------------------------------------------------------------------
+def test_read_only_writes_are_okay():
+    model, _ = pnr_model()
+    start(model)
+    model.counters[tm.CNT["SWEEPS"]] = 3
+    for offset in (0x0, 0x4, 0x8, 0xC, tm.STATUS, 0x70, 0x74, 0x100, 0x150):
+        before = model.read_reg(offset)
+        assert model.write_reg(offset, 0xFFFFFFFF) == tm.OKAY
+        assert model.read_reg(offset) == before
+    assert model.write_reg(0x154, 1) == tm.SLVERR
+
+
+def test_zero_ring_and_crystal_counts():
+    model, _ = pnr_model()
+    for name in ("RING_COUNT", "CRYSTALS_PER_RING"):
+        assert model.write_reg(tm.REG[name], 0) == tm.OKAY
+        assert model.read_reg(tm.REG[name]) == (tm.OKAY, 1)
+
+
+def test_reset_keeps_memories():
+    model, _ = pnr_model()
+    model.acc[5] = 9
+    model.write_reg(tm.REG["NEAR_MIN"], 99)
+    model.write_reg(tm.IRQ_ENABLE, 0x7F)
+    tables = (list(model.tof_words), [list(e) for e in model.inring],
+              list(model.ring))
+    model.reset()
+    assert model.read_reg(tm.REG["NEAR_MIN"]) == (tm.OKAY, 1)
+    assert model.read_reg(tm.IRQ_ENABLE) == (tm.OKAY, 0)
+    assert model.read_reg(tm.STATUS) == (tm.OKAY, 0)
+    assert model.acc[5] == 9 and model.image[0] == 1 << 10
+    assert tables == (model.tof_words, model.inring, model.ring)
+
+
+# -----------------------------------------------------------------------------
+# Sweep outcomes
+# -----------------------------------------------------------------------------
+def test_pass_through_checks_frame():
+    model, _ = pnr_model()
+    model.write_reg(tm.REG["SUBSET_COUNT"], 3)
+    frame = wd.frame_beats([5] * model.size.nvox)
+    model.invsens_queue = frame[:10] + [(frame[10][0], True)] + frame
+    start(model)
+    model.take(wd.with_seq(wd.subset_marker(0), 0))
+    assert model.counters[tm.CNT["FRAME_ERRORS"]] == 1
+    assert model.counters[tm.CNT["EMPTY_SUBSETS"]] == 1
+    assert model.counters[tm.CNT["SWEEPS"]] == 1
+    assert model.reg["SUBSET_NEXT"] == 1
+    assert model.sticky & 1 and model.state == tm.IDLE
+    assert model.image == [1 << 10] * model.size.nvox
+    assert len(model.invsens_queue) == len(frame)
+
+
+def test_wrong_index_sets_clear_done():
+    model, _ = pnr_model()
+    start(model)
+    model.take(event(0))
+    model.take(wd.with_seq(wd.subset_marker(4), 1))
+    assert model.counters[tm.CNT["SUBSET_ERRORS"]] == 1
+    assert model.sticky == (1 << 4) | (1 << 5)
+    assert model.reg["SUBSET_NEXT"] == 0 and model.state == tm.IDLE
+    assert model.acc == [0] * model.size.nvox
