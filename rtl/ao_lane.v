@@ -39,9 +39,7 @@ module ao_lane #(
     reg_acc_frac
 );
 
-  // Read the shared header afresh past its guard, so that every module has
-  // its own copy of the constants. Most of them go unused here.
-  `undef AO_DEFS_VH
+  // Most of the shared constants go unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -80,17 +78,15 @@ module ao_lane #(
   localparam integer SLOTS = AO_SLOTS;
   localparam integer CORNERS = AO_PORTS;
   localparam integer IMG_ENTRY_W = BANK_AW + AO_WEIGHT_W + AO_TAG_W;
-  localparam integer RET_W = AO_WEIGHT_W + AO_TAG_W + AO_VOXEL_W;
-  localparam integer ACC_ENTRY_W = BANK_AW + AO_ACC_W;
   localparam integer RAT_W = AO_TAG_W + AO_FSUM_W + AO_MULT_W + AO_ADD_W + AO_LEN_W;
+  localparam integer FACTOR_W = AO_MULT_W + AO_ADD_W + AO_LEN_W;
   localparam integer OUT_W = 11;
-  localparam integer FWD_DEPTH = 8;
-  localparam integer BWD_DEPTH = 10;
   localparam integer TOF_IDX_W = 7;
-  localparam integer FPROD_W = AO_VOXEL_W + AO_WEIGHT_W;
-  localparam integer PART_W = FPROD_W + 2;
-  localparam integer ML_W = AO_MULT_W + AO_LEN_W;
-  localparam integer SEXP_W = 12;
+
+  // Step buffers cover the stepper latency and the push round trip, plus the
+  // increment stages on the backward side, so a lane can issue every cycle.
+  localparam integer FWD_DEPTH = 10;
+  localparam integer BWD_DEPTH = 13;
 
   localparam [2:0] SLOT_FREE = 3'd0;
   localparam [2:0] SLOT_QUEUED = 3'd1;
@@ -101,9 +97,7 @@ module ao_lane #(
   localparam [2:0] SLOT_READY = 3'd6;
   localparam [2:0] SLOT_BWD = 3'd7;
 
-
   integer                  slot;
-  integer                  port;
 
   // -----------------------------------------------------------------------------
   // Slot storage
@@ -186,41 +180,51 @@ module ao_lane #(
   wire                        tof_write = reg_tbl_wr && (reg_tbl_sel == AO_TBL_TOF);
   wire [     2*TOF_IDX_W-1:0] tof_index;
   wire [2*AO_TOF_VALUE_W-1:0] tof_value;
-  wire [2*AO_TOF_CHORD_W-1:0] tof_chord;
+  wire [2*AO_TOF_VALUE_W-1:0] tof_next;
   wire                        tof_enable = reg_tof_en && (SENS == 0);
 
   ao_tof_table #(
       .PORTS  (2),
       .ENTRIES(AO_TOF_ENTRIES),
-      .VALUE_W(AO_TOF_VALUE_W),
-      .CHORD_W(AO_TOF_CHORD_W)
+      .VALUE_W(AO_TOF_VALUE_W)
   ) u_tof_table (
       .clk         (clk),
       .tof_wr_en   (tof_write),
       .tof_wr_index(reg_tbl_addr[TOF_IDX_W-1:0]),
-      .tof_wr_data (reg_tbl_data),
+      .tof_wr_data (reg_tbl_data[AO_TOF_VALUE_W-1:0]),
       .tof_rd_index(tof_index),
       .tof_rd_value(tof_value),
-      .tof_rd_chord(tof_chord)
+      .tof_rd_next (tof_next)
   );
 
   // -----------------------------------------------------------------------------
   // Forward pass
   // -----------------------------------------------------------------------------
-  wire                fwd_start;
-  wire                fwd_busy;
-  wire                fwd_done_valid;
-  wire [AO_TAG_W-1:0] fwd_done_tag;
-  wire                fwd_done_last;
-  wire [AO_PORTS-1:0] fwd_push_valid;
-  wire [AO_TAG_W-1:0] fwd_push_tag;
-  wire [   SLOTS-1:0] fwd_pending;
-  wire [   SLOTS-1:0] fwd_complete;
-  wire                offer_valid;
-  wire [AO_TAG_W-1:0] offer_tag;
-  wire                offer_load;
-  wire [AO_TAG_W-1:0] offer_pick;
-  reg  [   OUT_W-1:0] out_count      [0:SLOTS-1];
+  wire                      fwd_start;
+  wire                      fwd_busy;
+  wire                      fwd_done_valid;
+  wire [      AO_TAG_W-1:0] fwd_done_tag;
+  wire                      fwd_done_last;
+  wire                      offer_valid;
+  wire [      AO_TAG_W-1:0] offer_tag;
+  wire                      offer_load;
+  wire [      AO_TAG_W-1:0] offer_pick;
+  wire [   SLOTS*OUT_W-1:0] fwd_outstanding;
+  wire [         SLOTS-1:0] slot_summing;
+  wire [SLOTS*FACTOR_W-1:0] slot_factors;
+  wire                      scale_write;
+  wire [      AO_TAG_W-1:0] scale_write_tag;
+  wire [     AO_MANT_W-1:0] scale_write_mant;
+  wire [    AO_SHIFT_W-1:0] scale_write_shift;
+
+  genvar factor_slot;
+  generate
+    for (factor_slot = 0; factor_slot < SLOTS; factor_slot = factor_slot + 1) begin : g_factors
+      assign slot_summing[factor_slot] = (slot_state[factor_slot] == SLOT_SUM);
+      assign slot_factors[factor_slot*FACTOR_W+:FACTOR_W] =
+          slot_rec[factor_slot][AO_REC_MULT_LSB+:FACTOR_W];
+    end
+  endgenerate
 
   generate
     if (SENS == 0) begin : g_fwd
@@ -239,6 +243,8 @@ module ao_lane #(
       wire [    AO_PORTS*BANK_AW-1:0] iss_push_addr;
       wire [AO_PORTS*AO_WEIGHT_W-1:0] iss_push_weight;
       wire                            stp_busy;
+      wire [            AO_PORTS-1:0] fwd_push_valid;
+      wire [            AO_TAG_W-1:0] fwd_push_tag;
 
       assign fwd_start     = stp_ready && !fwd_queue_empty;
       assign fwd_queue_pop = fwd_start;
@@ -263,7 +269,7 @@ module ao_lane #(
           .stp_busy      (stp_busy),
           .stp_tof_index (tof_index[0+:TOF_IDX_W]),
           .stp_tof_value (tof_value[0+:AO_TOF_VALUE_W]),
-          .stp_tof_chord (tof_chord[0+:AO_TOF_CHORD_W]),
+          .stp_tof_next  (tof_next[0+:AO_TOF_VALUE_W]),
           .stp_out_valid (stp_out_valid),
           .stp_out_tag   (stp_out_tag),
           .stp_out_last  (stp_out_last),
@@ -319,114 +325,38 @@ module ao_lane #(
       end
 
       // ---------------------------------------------------------------------------
-      // Forward sums
+      // Forward sums and ratio request
       // ---------------------------------------------------------------------------
-      reg [         AO_PORTS-1:0] ret_valid_a;
-      reg [AO_PORTS*AO_TAG_W-1:0] ret_tag_a;
-      reg [ AO_PORTS*FPROD_W-1:0] ret_prod_a;
-      reg [            SLOTS-1:0] part_hit_b;
-      reg [     SLOTS*PART_W-1:0] part_b;
-      reg [     SLOTS*PART_W-1:0] part_sum;
-      reg [            SLOTS-1:0] part_hit;
-      reg [            SLOTS-1:0] pending;
-      reg [        AO_FSUM_W-1:0] fsum        [0:SLOTS-1];
+      ao_lane_fsum #(
+          .SLOTS(SLOTS),
+          .OUT_W(OUT_W)
+      ) u_fsum (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .fsum_clear      (accept),
+          .fsum_clear_tag  (alloc_tag),
+          .fsum_push_valid (fwd_push_valid),
+          .fsum_push_tag   (fwd_push_tag),
+          .ret_valid       (ret_valid),
+          .ret_entry       (ret_entry),
+          .fsum_summing    (slot_summing),
+          .fsum_factors    (slot_factors),
+          .rat_grant       (rat_grant),
+          .fsum_rat_valid  (offer_valid),
+          .fsum_rat_entry  (lan_rat_entry),
+          .fsum_offer_load (offer_load),
+          .fsum_offer_pick (offer_pick),
+          .fsum_offer_tag  (offer_tag),
+          .fsum_outstanding(fwd_outstanding)
+      );
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ret_valid_a <= {AO_PORTS{1'b0}};
-          part_hit_b  <= {SLOTS{1'b0}};
-        end else begin
-          ret_valid_a <= ret_valid;
-          part_hit_b  <= part_hit;
-        end
-      end
-
-      always @(posedge clk) begin
-        for (port = 0; port < AO_PORTS; port = port + 1) begin
-          ret_tag_a[port*AO_TAG_W+:AO_TAG_W] <= ret_entry[port*RET_W+AO_WEIGHT_W+:AO_TAG_W];
-          ret_prod_a[port*FPROD_W+:FPROD_W] <=
-              ret_entry[port*RET_W+AO_WEIGHT_W+AO_TAG_W+:AO_VOXEL_W] *
-              ret_entry[port*RET_W+:AO_WEIGHT_W];
-        end
-        part_b <= part_sum;
-      end
-
-      always @(*) begin
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          part_sum[slot*PART_W+:PART_W] = {PART_W{1'b0}};
-          part_hit[slot] = 1'b0;
-          for (port = 0; port < AO_PORTS; port = port + 1) begin
-            if (ret_valid_a[port] && (ret_tag_a[port*AO_TAG_W+:AO_TAG_W] == slot[AO_TAG_W-1:0])) begin
-              part_sum[slot*PART_W+:PART_W] = part_sum[slot*PART_W+:PART_W] +
-                  {2'b00, ret_prod_a[port*FPROD_W+:FPROD_W]};
-              part_hit[slot] = 1'b1;
-            end
-          end
-          pending[slot] = part_hit[slot] || part_hit_b[slot];
-        end
-      end
-
-      always @(posedge clk) begin
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-          if (accept && (alloc_tag == slot[AO_TAG_W-1:0])) begin
-            fsum[slot] <= {AO_FSUM_W{1'b0}};
-          end else if (part_hit_b[slot]) begin
-            fsum[slot] <= fsum[slot] + {{(AO_FSUM_W - PART_W) {1'b0}}, part_b[slot*PART_W+:PART_W]};
-          end
-        end
-      end
-
-      assign fwd_pending = pending;
-
-      // ---------------------------------------------------------------------------
-      // Ratio request
-      // ---------------------------------------------------------------------------
-      reg                offer_valid_q;
-      reg [AO_TAG_W-1:0] offer_tag_q;
-      reg [   RAT_W-1:0] offer_entry;
-      reg [AO_TAG_W-1:0] pick;
-
-      always @(*) begin
-        pick = {AO_TAG_W{1'b0}};
-        for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
-          if (fwd_complete[slot]) begin
-            pick = slot[AO_TAG_W-1:0];
-          end
-        end
-      end
-
-      assign offer_pick = pick;
-      assign offer_load = (!offer_valid_q || rat_grant) && (|fwd_complete);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          offer_valid_q <= 1'b0;
-        end else if (offer_load) begin
-          offer_valid_q <= 1'b1;
-        end else if (rat_grant) begin
-          offer_valid_q <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (offer_load) begin
-          offer_tag_q <= pick;
-          offer_entry <= {
-            slot_rec[pick][AO_REC_LEN_LSB+:AO_LEN_W],
-            slot_rec[pick][AO_REC_ADD_LSB+:AO_ADD_W],
-            slot_rec[pick][AO_REC_MULT_LSB+:AO_MULT_W],
-            fsum[pick],
-            pick
-          };
-        end
-      end
-
-      assign offer_valid    = offer_valid_q;
-      assign offer_tag      = offer_tag_q;
-      assign lan_rat_valid  = offer_valid_q;
-      assign lan_rat_entry  = offer_entry;
-      assign bwd_queue_push = rat_ret_valid;
-      assign bwd_queue_data = rat_ret_entry[0+:AO_TAG_W];
+      assign lan_rat_valid     = offer_valid;
+      assign bwd_queue_push    = rat_ret_valid;
+      assign bwd_queue_data    = rat_ret_entry[0+:AO_TAG_W];
+      assign scale_write       = rat_ret_valid;
+      assign scale_write_tag   = rat_ret_entry[0+:AO_TAG_W];
+      assign scale_write_mant  = rat_ret_entry[AO_TAG_W+:AO_MANT_W];
+      assign scale_write_shift = rat_ret_entry[AO_TAG_W+AO_MANT_W+:AO_SHIFT_W];
 
       wire unused_sens_inputs = &{1'b0, reg_acc_frac};
     end else begin : g_no_fwd
@@ -436,9 +366,7 @@ module ao_lane #(
       assign fwd_done_valid          = 1'b0;
       assign fwd_done_tag            = {AO_TAG_W{1'b0}};
       assign fwd_done_last           = 1'b0;
-      assign fwd_push_valid          = {AO_PORTS{1'b0}};
-      assign fwd_push_tag            = {AO_TAG_W{1'b0}};
-      assign fwd_pending             = {SLOTS{1'b0}};
+      assign fwd_outstanding         = {(SLOTS * OUT_W) {1'b0}};
       assign offer_valid             = 1'b0;
       assign offer_tag               = {AO_TAG_W{1'b0}};
       assign offer_load              = 1'b0;
@@ -453,143 +381,44 @@ module ao_lane #(
       // ---------------------------------------------------------------------------
       // Sens scale from mult and length
       // ---------------------------------------------------------------------------
-      reg                          scale_valid_s1;
-      reg         [  AO_TAG_W-1:0] scale_tag_s1;
-      reg         [      ML_W-1:0] scale_ml_s1;
-      reg                          scale_valid_pipe[0:AO_FNORM_LATENCY-1];
-      reg         [  AO_TAG_W-1:0] scale_tag_pipe  [0:AO_FNORM_LATENCY-1];
-      wire        [ AO_MANT_W-1:0] fn_mant;
-      wire        [  AO_EXP_W-1:0] fn_exp;
-      wire                         fn_zero;
-      wire signed [    SEXP_W-1:0] scale_exp;
-      wire        [    SEXP_W-1:0] scale_exp_neg;
-      reg         [ AO_MANT_W-1:0] scale_mant;
-      reg         [AO_SHIFT_W-1:0] scale_shift;
-      integer                      stage;
+      wire                scale_valid;
+      wire [AO_TAG_W-1:0] scale_tag;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          scale_valid_s1 <= 1'b0;
-          for (stage = 0; stage < AO_FNORM_LATENCY; stage = stage + 1) begin
-            scale_valid_pipe[stage] <= 1'b0;
-          end
-        end else begin
-          scale_valid_s1 <= accept;
-          scale_valid_pipe[0] <= scale_valid_s1;
-          for (stage = 1; stage < AO_FNORM_LATENCY; stage = stage + 1) begin
-            scale_valid_pipe[stage] <= scale_valid_pipe[stage-1];
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        scale_tag_s1 <= alloc_tag;
-        scale_ml_s1 <= ctl_rec[AO_REC_MULT_LSB+:AO_MULT_W] * ctl_rec[AO_REC_LEN_LSB+:AO_LEN_W];
-        scale_tag_pipe[0] <= scale_tag_s1;
-        for (stage = 1; stage < AO_FNORM_LATENCY; stage = stage + 1) begin
-          scale_tag_pipe[stage] <= scale_tag_pipe[stage-1];
-        end
-      end
-
-      ao_fnorm #(
-          .IN_W(ML_W)
-      ) u_fnorm (
-          .clk     (clk),
-          .fn_value(scale_ml_s1),
-          .fn_mant (fn_mant),
-          .fn_exp  (fn_exp),
-          .fn_zero (fn_zero)
+      ao_lane_scale u_scale (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .scale_in_valid (accept),
+          .scale_in_tag   (alloc_tag),
+          .scale_in_mult  (ctl_rec[AO_REC_MULT_LSB+:AO_MULT_W]),
+          .scale_in_len   (ctl_rec[AO_REC_LEN_LSB+:AO_LEN_W]),
+          .reg_acc_frac   (reg_acc_frac),
+          .scale_out_valid(scale_valid),
+          .scale_out_tag  (scale_tag),
+          .scale_out_mant (scale_write_mant),
+          .scale_out_shift(scale_write_shift)
       );
 
-      // Scale exponent is raised by ACC_FRAC - 60 before it becomes a shift.
-      assign scale_exp = {{(SEXP_W - AO_EXP_W) {fn_exp[AO_EXP_W-1]}}, fn_exp} + $signed(
-          {{(SEXP_W - AO_SHIFT_W) {1'b0}}, reg_acc_frac}
-      ) - $signed(
-          12'd60
-      );
-
-      always @(*) begin
-        if (fn_zero || (scale_exp < -$signed(12'd63))) begin
-          scale_mant  = {AO_MANT_W{1'b0}};
-          scale_shift = {AO_SHIFT_W{1'b0}};
-        end else if (scale_exp > $signed(12'd0)) begin
-          scale_mant  = {AO_MANT_W{1'b1}};
-          scale_shift = {AO_SHIFT_W{1'b0}};
-        end else begin
-          scale_mant  = fn_mant;
-          scale_shift = scale_exp_neg[AO_SHIFT_W-1:0];
-        end
-      end
-
-      assign scale_exp_neg  = -scale_exp;
-
-      assign bwd_queue_push = scale_valid_pipe[AO_FNORM_LATENCY-1];
-      assign bwd_queue_data = scale_tag_pipe[AO_FNORM_LATENCY-1];
-
-      always @(posedge clk) begin
-        if (scale_valid_pipe[AO_FNORM_LATENCY-1]) begin
-          slot_mant[scale_tag_pipe[AO_FNORM_LATENCY-1]]  <= scale_mant;
-          slot_shift[scale_tag_pipe[AO_FNORM_LATENCY-1]] <= scale_shift;
-        end
-      end
+      assign bwd_queue_push  = scale_valid;
+      assign bwd_queue_data  = scale_tag;
+      assign scale_write     = scale_valid;
+      assign scale_write_tag = scale_tag;
 
       wire unused_recon_inputs = &{1'b0, arb_img_full, ret_valid, ret_entry, rat_grant,
-                                   rat_ret_valid, rat_ret_entry, reg_tof_en, scale_exp_neg,
-                                   fwd_queue_head, fwd_queue_full, fwd_queue_empty,
-                                   fwd_complete, tof_value[0+:AO_TOF_VALUE_W],
-                                   tof_chord[0+:AO_TOF_CHORD_W]};
+                                   rat_ret_valid, rat_ret_entry, reg_tof_en, fwd_queue_head,
+                                   fwd_queue_full, fwd_queue_empty, slot_summing, slot_factors,
+                                   tof_value[0+:AO_TOF_VALUE_W], tof_next[0+:AO_TOF_VALUE_W]};
     end
   endgenerate
 
   // -----------------------------------------------------------------------------
-  // Outstanding reads and sum completion
-  // -----------------------------------------------------------------------------
-  reg [2:0] out_add[0:SLOTS-1];
-  reg [2:0] out_sub[0:SLOTS-1];
-  reg [SLOTS-1:0] complete;
-
-  always @(*) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      out_add[slot] = 3'd0;
-      out_sub[slot] = 3'd0;
-      for (port = 0; port < AO_PORTS; port = port + 1) begin
-        if (fwd_push_valid[port] && (fwd_push_tag == slot[AO_TAG_W-1:0])) begin
-          out_add[slot] = out_add[slot] + 3'd1;
-        end
-        if (ret_valid[port] && (SENS == 0) &&
-            (ret_entry[port*RET_W+AO_WEIGHT_W+:AO_TAG_W] == slot[AO_TAG_W-1:0])) begin
-          out_sub[slot] = out_sub[slot] + 3'd1;
-        end
-      end
-      complete[slot] = (slot_state[slot] == SLOT_SUM) &&
-          (out_count[slot] == {OUT_W{1'b0}}) && !fwd_pending[slot];
-    end
-  end
-
-  assign fwd_complete = complete;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        out_count[slot] <= {OUT_W{1'b0}};
-      end
-    end else begin
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        out_count[slot] <= out_count[slot] + {{(OUT_W - 3) {1'b0}}, out_add[slot]} -
-            {{(OUT_W - 3) {1'b0}}, out_sub[slot]};
-      end
-    end
-  end
-
-  // -----------------------------------------------------------------------------
-  // Ratio return
+  // Scale of each event
   // -----------------------------------------------------------------------------
   wire [AO_TAG_W-1:0] rat_ret_tag = rat_ret_entry[0+:AO_TAG_W];
 
   always @(posedge clk) begin
-    if (rat_ret_valid && (SENS == 0)) begin
-      slot_mant[rat_ret_tag]  <= rat_ret_entry[AO_TAG_W+:AO_MANT_W];
-      slot_shift[rat_ret_tag] <= rat_ret_entry[AO_TAG_W+AO_MANT_W+:AO_SHIFT_W];
+    if (scale_write) begin
+      slot_mant[scale_write_tag]  <= scale_write_mant;
+      slot_shift[scale_write_tag] <= scale_write_shift;
     end
   end
 
@@ -612,10 +441,6 @@ module ao_lane #(
   wire                            bwd_done_valid;
   wire [            AO_TAG_W-1:0] bwd_done_tag;
   wire                            bwd_done_last;
-  wire [            AO_TAG_W-1:0] bwd_push_tag;
-  wire [     AO_PORTS*BANK_W-1:0] bwd_push_bank;
-  wire [    AO_PORTS*BANK_AW-1:0] bwd_push_addr;
-  wire [   AO_PORTS*AO_ACC_W-1:0] bwd_push_inc;
 
   assign bwd_start     = bwd_stp_ready && !bwd_queue_empty;
   assign bwd_queue_pop = bwd_start;
@@ -640,7 +465,7 @@ module ao_lane #(
       .stp_busy      (bwd_stp_busy),
       .stp_tof_index (tof_index[TOF_IDX_W+:TOF_IDX_W]),
       .stp_tof_value (tof_value[AO_TOF_VALUE_W+:AO_TOF_VALUE_W]),
-      .stp_tof_chord (tof_chord[AO_TOF_CHORD_W+:AO_TOF_CHORD_W]),
+      .stp_tof_next  (tof_next[AO_TOF_VALUE_W+:AO_TOF_VALUE_W]),
       .stp_out_valid (bwd_out_valid),
       .stp_out_tag   (bwd_out_tag),
       .stp_out_last  (bwd_out_last),
@@ -651,80 +476,36 @@ module ao_lane #(
   );
 
   // -----------------------------------------------------------------------------
-  // Increments W x M rounded by the shift
+  // Increments and accumulator pushes
   // -----------------------------------------------------------------------------
-  wire                         valid_b3;
-  wire [         AO_TAG_W-1:0] tag_b3;
-  wire                         last_b3;
-  wire [         AO_PORTS-1:0] mask_b3;
-  wire [  AO_PORTS*BANK_W-1:0] bank_b3;
-  wire [ AO_PORTS*BANK_AW-1:0] addr_b3;
-  wire [AO_PORTS*AO_ACC_W-1:0] inc_b3;
-
   ao_lane_inc #(
-      .BANK_W (BANK_W),
-      .BANK_AW(BANK_AW)
-  ) u_inc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .inc_in_valid (bwd_out_valid),
-      .inc_in_tag   (bwd_out_tag),
-      .inc_in_last  (bwd_out_last),
-      .inc_in_mask  (bwd_out_mask),
-      .inc_in_bank  (bwd_out_bank),
-      .inc_in_addr  (bwd_out_addr),
-      .inc_in_weight(bwd_out_weight),
-      .inc_mant     (slot_mant[bwd_out_tag]),
-      .inc_shift    (slot_shift[bwd_out_tag]),
-      .inc_out_valid(valid_b3),
-      .inc_out_tag  (tag_b3),
-      .inc_out_last (last_b3),
-      .inc_out_mask (mask_b3),
-      .inc_out_bank (bank_b3),
-      .inc_out_addr (addr_b3),
-      .inc_out_value(inc_b3)
-  );
-
-  ao_lane_issue #(
       .BANKS  (BANKS),
       .BANK_W (BANK_W),
       .BANK_AW(BANK_AW),
-      .DATA_W (AO_ACC_W),
       .DEPTH  (BWD_DEPTH)
-  ) u_bwd_issue (
+  ) u_inc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .iss_reserve   (bwd_stp_issue),
-      .iss_room      (bwd_room),
-      .iss_in_valid  (valid_b3),
-      .iss_in_tag    (tag_b3),
-      .iss_in_last   (last_b3),
-      .iss_in_mask   (mask_b3),
-      .iss_in_bank   (bank_b3),
-      .iss_in_addr   (addr_b3),
-      .iss_in_data   (inc_b3),
-      .iss_full      (arb_acc_full),
-      .iss_push_valid(lan_acc_valid),
-      .iss_push_bank (bwd_push_bank),
-      .iss_push_addr (bwd_push_addr),
-      .iss_push_data (bwd_push_inc),
-      .iss_push_tag  (bwd_push_tag),
-      .iss_done_valid(bwd_done_valid),
-      .iss_done_tag  (bwd_done_tag),
-      .iss_done_last (bwd_done_last),
-      .iss_empty     (bwd_empty)
+      .inc_reserve   (bwd_stp_issue),
+      .inc_room      (bwd_room),
+      .inc_in_valid  (bwd_out_valid),
+      .inc_in_tag    (bwd_out_tag),
+      .inc_in_last   (bwd_out_last),
+      .inc_in_mask   (bwd_out_mask),
+      .inc_in_bank   (bwd_out_bank),
+      .inc_in_addr   (bwd_out_addr),
+      .inc_in_weight (bwd_out_weight),
+      .inc_mant      (slot_mant[bwd_out_tag]),
+      .inc_shift     (slot_shift[bwd_out_tag]),
+      .inc_full      (arb_acc_full),
+      .inc_push_valid(lan_acc_valid),
+      .inc_push_bank (lan_acc_bank),
+      .inc_push_entry(lan_acc_entry),
+      .inc_done_valid(bwd_done_valid),
+      .inc_done_tag  (bwd_done_tag),
+      .inc_done_last (bwd_done_last),
+      .inc_empty     (bwd_empty)
   );
-
-  assign lan_acc_bank = bwd_push_bank;
-
-  genvar acc_corner;
-  generate
-    for (acc_corner = 0; acc_corner < CORNERS; acc_corner = acc_corner + 1) begin : g_acc_entry
-      assign lan_acc_entry[acc_corner*ACC_ENTRY_W+:ACC_ENTRY_W] = {
-        bwd_push_inc[acc_corner*AO_ACC_W+:AO_ACC_W], bwd_push_addr[acc_corner*BANK_AW+:BANK_AW]
-      };
-    end
-  endgenerate
 
   // -----------------------------------------------------------------------------
   // Slot states
@@ -797,8 +578,10 @@ module ao_lane #(
   end
 
   // Only the checker reads these.
-  wire unused_status = &{1'b0, fwd_busy, bwd_stp_busy, bwd_empty, bwd_push_tag, bwd_queue_full,
-                         fwd_queue_full,
-                         reg_tbl_addr[9:TOF_IDX_W]};
+  wire unused_status = &{1'b0, fwd_busy, bwd_stp_busy, bwd_empty, bwd_queue_full,
+                         fwd_queue_full, fwd_outstanding};
+
+  // Table words carry the TOF value in their low bits only.
+  wire unused_table_bits = &{1'b0, reg_tbl_addr[9:TOF_IDX_W], reg_tbl_data[31:AO_TOF_VALUE_W]};
 
 endmodule

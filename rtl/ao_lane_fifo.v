@@ -33,7 +33,24 @@ module ao_lane_fifo #(
     end
   end
 
-  assign fifo_head  = fifo_mem[fifo_read_ptr];
+  // -----------------------------------------------------------------------------
+  // Head select
+  // -----------------------------------------------------------------------------
+  // Select by comparison so that a depth other than a power of two leaves no
+  // pointer value that reads past the array.
+  integer             entry;
+  reg     [WIDTH-1:0] head_data;
+
+  always @(*) begin
+    head_data = {WIDTH{1'b0}};
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (fifo_read_ptr == entry[PTR_W-1:0]) begin
+        head_data = fifo_mem[entry];
+      end
+    end
+  end
+
+  assign fifo_head  = head_data;
   assign fifo_empty = (fifo_count == {(PTR_W + 1) {1'b0}});
   assign fifo_full  = (fifo_count == DEPTH_COUNT);
 

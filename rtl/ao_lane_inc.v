@@ -1,12 +1,16 @@
 // =============================================================================
-// ao_lane_inc.v : backprojection increment from weight and scale
+// ao_lane_inc.v : backprojection increments and their pushes
 // =============================================================================
 module ao_lane_inc #(
-    parameter integer BANK_W  = 4,
-    parameter integer BANK_AW = 10
+    parameter integer BANKS   = 16,
+    parameter integer BANK_W  = $clog2(BANKS),
+    parameter integer BANK_AW = 10,
+    parameter integer DEPTH   = 13
 ) (
     clk,
     rst_n,
+    inc_reserve,
+    inc_room,
     inc_in_valid,
     inc_in_tag,
     inc_in_last,
@@ -16,24 +20,25 @@ module ao_lane_inc #(
     inc_in_weight,
     inc_mant,
     inc_shift,
-    inc_out_valid,
-    inc_out_tag,
-    inc_out_last,
-    inc_out_mask,
-    inc_out_bank,
-    inc_out_addr,
-    inc_out_value
+    inc_full,
+    inc_push_valid,
+    inc_push_bank,
+    inc_push_entry,
+    inc_done_valid,
+    inc_done_tag,
+    inc_done_last,
+    inc_empty
 );
 
-  // Read the shared header afresh past its guard, so that every module has
-  // its own copy of the constants. Most of them go unused here.
-  `undef AO_DEFS_VH
+  // Most of the shared constants go unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
+  input wire inc_reserve;
+  output wire inc_room;
   input wire inc_in_valid;
   input wire [AO_TAG_W-1:0] inc_in_tag;
   input wire inc_in_last;
@@ -43,18 +48,20 @@ module ao_lane_inc #(
   input wire [AO_PORTS*AO_WEIGHT_W-1:0] inc_in_weight;
   input wire [AO_MANT_W-1:0] inc_mant;
   input wire [AO_SHIFT_W-1:0] inc_shift;
-  output wire inc_out_valid;
-  output wire [AO_TAG_W-1:0] inc_out_tag;
-  output wire inc_out_last;
-  output wire [AO_PORTS-1:0] inc_out_mask;
-  output wire [AO_PORTS*BANK_W-1:0] inc_out_bank;
-  output wire [AO_PORTS*BANK_AW-1:0] inc_out_addr;
-  output wire [AO_PORTS*AO_ACC_W-1:0] inc_out_value;
+  input wire [BANKS-1:0] inc_full;
+  output wire [AO_PORTS-1:0] inc_push_valid;
+  output wire [AO_PORTS*BANK_W-1:0] inc_push_bank;
+  output wire [AO_PORTS*(BANK_AW+AO_ACC_W)-1:0] inc_push_entry;
+  output wire inc_done_valid;
+  output wire [AO_TAG_W-1:0] inc_done_tag;
+  output wire inc_done_last;
+  output wire inc_empty;
 
   // -----------------------------------------------------------------------------
   // Constants
   // -----------------------------------------------------------------------------
   localparam integer CORNERS = AO_PORTS;
+  localparam integer ENTRY_W = BANK_AW + AO_ACC_W;
   localparam integer MANT_LO_W = 13;
   localparam integer MANT_HI_W = AO_MANT_W - MANT_LO_W;
   localparam integer INC_W = 50;
@@ -193,14 +200,52 @@ module ao_lane_inc #(
   end
 
   // -----------------------------------------------------------------------------
-  // Outputs
+  // Step buffer and pushes
   // -----------------------------------------------------------------------------
-  assign inc_out_valid = valid_b3;
-  assign inc_out_tag   = tag_b3;
-  assign inc_out_last  = last_b3;
-  assign inc_out_mask  = mask_b3;
-  assign inc_out_bank  = bank_b3;
-  assign inc_out_addr  = addr_b3;
-  assign inc_out_value = inc_b3;
+  wire [         AO_TAG_W-1:0] push_tag;
+  wire [ AO_PORTS*BANK_AW-1:0] push_addr;
+  wire [AO_PORTS*AO_ACC_W-1:0] push_inc;
+
+  ao_lane_issue #(
+      .BANKS  (BANKS),
+      .BANK_W (BANK_W),
+      .BANK_AW(BANK_AW),
+      .DATA_W (AO_ACC_W),
+      .DEPTH  (DEPTH)
+  ) u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .iss_reserve   (inc_reserve),
+      .iss_room      (inc_room),
+      .iss_in_valid  (valid_b3),
+      .iss_in_tag    (tag_b3),
+      .iss_in_last   (last_b3),
+      .iss_in_mask   (mask_b3),
+      .iss_in_bank   (bank_b3),
+      .iss_in_addr   (addr_b3),
+      .iss_in_data   (inc_b3),
+      .iss_full      (inc_full),
+      .iss_push_valid(inc_push_valid),
+      .iss_push_bank (inc_push_bank),
+      .iss_push_addr (push_addr),
+      .iss_push_data (push_inc),
+      .iss_push_tag  (push_tag),
+      .iss_done_valid(inc_done_valid),
+      .iss_done_tag  (inc_done_tag),
+      .iss_done_last (inc_done_last),
+      .iss_empty     (inc_empty)
+  );
+
+  genvar entry_corner;
+  generate
+    for (entry_corner = 0; entry_corner < CORNERS; entry_corner = entry_corner + 1) begin : g_entry
+      assign inc_push_entry[entry_corner*ENTRY_W+:ENTRY_W] = {
+        push_inc[entry_corner*AO_ACC_W+:AO_ACC_W], push_addr[entry_corner*BANK_AW+:BANK_AW]
+      };
+    end
+  endgenerate
+
+  // Increments are not tagged on the accumulator side.
+  wire unused_push_tag = &{1'b0, push_tag};
 
 endmodule

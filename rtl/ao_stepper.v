@@ -21,7 +21,7 @@ module ao_stepper #(
     stp_busy,
     stp_tof_index,
     stp_tof_value,
-    stp_tof_chord,
+    stp_tof_next,
     stp_out_valid,
     stp_out_tag,
     stp_out_last,
@@ -31,9 +31,7 @@ module ao_stepper #(
     stp_out_weight
 );
 
-  // Read the shared header afresh past its guard, so that every module has
-  // its own copy of the constants. Most of them go unused here.
-  `undef AO_DEFS_VH
+  // Most of the shared constants go unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -50,7 +48,7 @@ module ao_stepper #(
   output wire stp_busy;
   output wire [6:0] stp_tof_index;
   input wire [AO_TOF_VALUE_W-1:0] stp_tof_value;
-  input wire [AO_TOF_CHORD_W-1:0] stp_tof_chord;
+  input wire [AO_TOF_VALUE_W-1:0] stp_tof_next;
   output wire stp_out_valid;
   output wire [AO_TAG_W-1:0] stp_out_tag;
   output wire stp_out_last;
@@ -73,14 +71,23 @@ module ao_stepper #(
   localparam integer TOF_G_LSB = AO_TARG_FRAC - AO_TOF_INTERP_W;
   localparam integer PROD_W = AO_TOF_CHORD_W + AO_TOF_INTERP_W + 1;
   localparam integer TSUM_W = AO_TOF_VALUE_W + 3;
+  localparam integer TOF_FRAC = AO_WEIGHT_FRAC;
   localparam integer BILP_W = 2 * ONE_W;
+  localparam integer BIL_LSB = 2 * AO_FRAC_W - (AO_BIL_W - 1);
+  localparam integer TLO_W = 13;
+  localparam integer THI_W = AO_TOFW_W - TLO_W;
+  localparam integer PLO_W = AO_BIL_W + TLO_W;
+  localparam integer PHI_W = AO_BIL_W + THI_W;
   localparam integer WGTP_W = AO_BIL_W + AO_TOFW_W;
+  localparam integer WEIGHT_LSB = AO_BIL_W - 1;
   localparam integer XW = $clog2(NX);
   localparam integer YW = $clog2(NY);
   localparam integer WORD_W = 32;
   localparam [ONE_W-1:0] FRAC_ONE = {1'b1, {AO_FRAC_W{1'b0}}};
-  localparam [AO_TOFW_W-1:0] TOF_ONE = {1'b1, {AO_TOF_VALUE_W{1'b0}}};
-  localparam signed [TSUM_W-1:0] TSUM_ONE = {3'b001, {AO_TOF_VALUE_W{1'b0}}};
+  localparam [AO_TOFW_W-1:0] TOF_ONE = {1'b1, {TOF_FRAC{1'b0}}};
+  localparam signed [TSUM_W-1:0] TSUM_ONE = {
+    {(TSUM_W - TOF_FRAC - 1) {1'b0}}, 1'b1, {TOF_FRAC{1'b0}}
+  };
   localparam [CRD_W-1:0] SIZE_X = NX[CRD_W-1:0];
   localparam [CRD_W-1:0] SIZE_Y = NY[CRD_W-1:0];
   localparam [CRD_W-1:0] SIZE_Z = NZ[CRD_W-1:0];
@@ -184,21 +191,21 @@ module ao_stepper #(
   assign stp_tof_index = index_s1;
 
   // -----------------------------------------------------------------------------
-  // Stage 2: table read
+  // Stage 2: table read of the entry and the next one
   // -----------------------------------------------------------------------------
-  reg                              valid_s2;
-  reg        [       AO_TAG_W-1:0] tag_s2;
-  reg                              last_s2;
-  reg        [                1:0] axis_s2;
-  reg        [     AO_PLANE_W-1:0] plane_s2;
-  reg        [          INT_W-1:0] iv_s2;
-  reg        [          INT_W-1:0] iw_s2;
-  reg        [      AO_FRAC_W-1:0] fv_s2;
-  reg        [      AO_FRAC_W-1:0] fw_s2;
-  reg                              far_s2;
-  reg        [AO_TOF_INTERP_W-1:0] interp_s2;
-  reg        [ AO_TOF_VALUE_W-1:0] value_s2;
-  reg signed [ AO_TOF_CHORD_W-1:0] chord_s2;
+  reg                       valid_s2;
+  reg [       AO_TAG_W-1:0] tag_s2;
+  reg                       last_s2;
+  reg [                1:0] axis_s2;
+  reg [     AO_PLANE_W-1:0] plane_s2;
+  reg [          INT_W-1:0] iv_s2;
+  reg [          INT_W-1:0] iw_s2;
+  reg [      AO_FRAC_W-1:0] fv_s2;
+  reg [      AO_FRAC_W-1:0] fw_s2;
+  reg                       far_s2;
+  reg [AO_TOF_INTERP_W-1:0] interp_s2;
+  reg [ AO_TOF_VALUE_W-1:0] value_s2;
+  reg [ AO_TOF_VALUE_W-1:0] next_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,28 +227,27 @@ module ao_stepper #(
     far_s2    <= far_s1;
     interp_s2 <= interp_s1;
     value_s2  <= stp_tof_value;
-    chord_s2  <= stp_tof_chord;
+    next_s2   <= stp_tof_next;
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 3: chord product, complements
+  // Stage 3: chord, complements
   // -----------------------------------------------------------------------------
   reg                              valid_s3;
-  reg         [      AO_TAG_W-1:0] tag_s3;
+  reg        [       AO_TAG_W-1:0] tag_s3;
   reg                              last_s3;
-  reg         [               1:0] axis_s3;
-  reg         [    AO_PLANE_W-1:0] plane_s3;
-  reg         [         INT_W-1:0] iv_s3;
-  reg         [         INT_W-1:0] iw_s3;
-  reg         [         ONE_W-1:0] fv_s3;
-  reg         [         ONE_W-1:0] fw_s3;
-  reg         [         ONE_W-1:0] cv_s3;
-  reg         [         ONE_W-1:0] cw_s3;
+  reg        [                1:0] axis_s3;
+  reg        [     AO_PLANE_W-1:0] plane_s3;
+  reg        [          INT_W-1:0] iv_s3;
+  reg        [          INT_W-1:0] iw_s3;
+  reg        [          ONE_W-1:0] fv_s3;
+  reg        [          ONE_W-1:0] fw_s3;
+  reg        [          ONE_W-1:0] cv_s3;
+  reg        [          ONE_W-1:0] cw_s3;
   reg                              far_s3;
-  reg         [AO_TOF_VALUE_W-1:0] value_s3;
-  reg signed  [        PROD_W-1:0] chord_prod_s3;
-
-  wire signed [        PROD_W-1:0] chord_prod = chord_s2 * $signed({1'b0, interp_s2});
+  reg        [AO_TOF_INTERP_W-1:0] interp_s3;
+  reg        [ AO_TOF_VALUE_W-1:0] value_s3;
+  reg signed [ AO_TOF_CHORD_W-1:0] chord_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,56 +258,42 @@ module ao_stepper #(
   end
 
   always @(posedge clk) begin
-    tag_s3        <= tag_s2;
-    last_s3       <= last_s2;
-    axis_s3       <= axis_s2;
-    plane_s3      <= plane_s2;
-    iv_s3         <= iv_s2;
-    iw_s3         <= iw_s2;
-    fv_s3         <= {1'b0, fv_s2};
-    fw_s3         <= {1'b0, fw_s2};
-    cv_s3         <= FRAC_ONE - {1'b0, fv_s2};
-    cw_s3         <= FRAC_ONE - {1'b0, fw_s2};
-    far_s3        <= far_s2;
-    value_s3      <= value_s2;
-    chord_prod_s3 <= chord_prod;
+    tag_s3    <= tag_s2;
+    last_s3   <= last_s2;
+    axis_s3   <= axis_s2;
+    plane_s3  <= plane_s2;
+    iv_s3     <= iv_s2;
+    iw_s3     <= iw_s2;
+    fv_s3     <= {1'b0, fv_s2};
+    fw_s3     <= {1'b0, fw_s2};
+    cv_s3     <= FRAC_ONE - {1'b0, fv_s2};
+    cw_s3     <= FRAC_ONE - {1'b0, fw_s2};
+    far_s3    <= far_s2;
+    interp_s3 <= interp_s2;
+    value_s3  <= value_s2;
+    chord_s3  <= $signed({1'b0, next_s2}) - $signed({1'b0, value_s2});
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 4: TOF weight, bilinear weights
+  // Stage 4: chord product, bilinear products
   // -----------------------------------------------------------------------------
-  reg valid_s4;
-  reg [AO_TAG_W-1:0] tag_s4;
-  reg last_s4;
-  reg [1:0] axis_s4;
-  reg [AO_PLANE_W-1:0] plane_s4;
-  reg [INT_W-1:0] iv_s4;
-  reg [INT_W-1:0] iw_s4;
-  reg [AO_TOFW_W-1:0] tofw_s4;
-  reg [CORNERS*AO_BIL_W-1:0] bil_s4;
+  reg                                valid_s4;
+  reg         [        AO_TAG_W-1:0] tag_s4;
+  reg                                last_s4;
+  reg         [                 1:0] axis_s4;
+  reg         [      AO_PLANE_W-1:0] plane_s4;
+  reg         [           INT_W-1:0] iv_s4;
+  reg         [           INT_W-1:0] iw_s4;
+  reg                                far_s4;
+  reg         [  AO_TOF_VALUE_W-1:0] value_s4;
+  reg signed  [          PROD_W-1:0] chord_prod_s4;
+  reg         [CORNERS*AO_BIL_W-1:0] bil_s4;
 
-  wire signed [TSUM_W-1:0] tof_sum = $signed(
-      {3'b000, value_s3}
-  ) + {{(TSUM_W - PROD_W + AO_TOF_INTERP_W) {chord_prod_s3[PROD_W-1]}},
-       chord_prod_s3[PROD_W-1:AO_TOF_INTERP_W]};
-  reg [AO_TOFW_W-1:0] tof_weight;
-
-  always @(*) begin
-    if (!stp_tof_en) begin
-      tof_weight = TOF_ONE;
-    end else if (far_s3 || tof_sum[TSUM_W-1]) begin
-      tof_weight = {AO_TOFW_W{1'b0}};
-    end else if (tof_sum > TSUM_ONE) begin
-      tof_weight = TOF_ONE;
-    end else begin
-      tof_weight = tof_sum[AO_TOFW_W-1:0];
-    end
-  end
-
-  wire [BILP_W-1:0] bil_prod0 = cv_s3 * cw_s3;
-  wire [BILP_W-1:0] bil_prod1 = fv_s3 * cw_s3;
-  wire [BILP_W-1:0] bil_prod2 = cv_s3 * fw_s3;
-  wire [BILP_W-1:0] bil_prod3 = fv_s3 * fw_s3;
+  wire signed [          PROD_W-1:0] chord_prod = chord_s3 * $signed({1'b0, interp_s3});
+  wire        [          BILP_W-1:0] bil_prod0 = cv_s3 * cw_s3;
+  wire        [          BILP_W-1:0] bil_prod1 = fv_s3 * cw_s3;
+  wire        [          BILP_W-1:0] bil_prod2 = cv_s3 * fw_s3;
+  wire        [          BILP_W-1:0] bil_prod3 = fv_s3 * fw_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -318,41 +310,60 @@ module ao_stepper #(
     plane_s4 <= plane_s3;
     iv_s4 <= iv_s3;
     iw_s4 <= iw_s3;
-    tofw_s4 <= tof_weight;
+    far_s4 <= far_s3;
+    value_s4 <= value_s3;
+    chord_prod_s4 <= chord_prod;
     bil_s4 <= {
-      bil_prod3[14+:AO_BIL_W],
-      bil_prod2[14+:AO_BIL_W],
-      bil_prod1[14+:AO_BIL_W],
-      bil_prod0[14+:AO_BIL_W]
+      bil_prod3[BIL_LSB+:AO_BIL_W],
+      bil_prod2[BIL_LSB+:AO_BIL_W],
+      bil_prod1[BIL_LSB+:AO_BIL_W],
+      bil_prod0[BIL_LSB+:AO_BIL_W]
     };
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 5: corner weights, bounds and bank addresses
+  // Stage 5: TOF weight, bounds and bank addresses
   // -----------------------------------------------------------------------------
-  reg                               valid_s5;
-  reg     [           AO_TAG_W-1:0] tag_s5;
-  reg                               last_s5;
-  reg     [            CORNERS-1:0] in_image_s5;
-  reg     [     CORNERS*BANK_W-1:0] bank_s5;
-  reg     [    CORNERS*BANK_AW-1:0] addr_s5;
-  reg     [CORNERS*AO_WEIGHT_W-1:0] weight_s5;
+  reg valid_s5;
+  reg [AO_TAG_W-1:0] tag_s5;
+  reg last_s5;
+  reg [CORNERS-1:0] in_image_s5;
+  reg [CORNERS*BANK_W-1:0] bank_s5;
+  reg [CORNERS*BANK_AW-1:0] addr_s5;
+  reg [AO_TOFW_W-1:0] tofw_s5;
+  reg [CORNERS*AO_BIL_W-1:0] bil_s5;
 
-  reg     [            CORNERS-1:0] in_image;
-  reg     [     CORNERS*BANK_W-1:0] bank;
-  reg     [    CORNERS*BANK_AW-1:0] addr;
-  reg     [CORNERS*AO_WEIGHT_W-1:0] weight;
-  reg     [             WGTP_W-1:0] weight_prod;
-  reg     [              CRD_W-1:0] corner_v;
-  reg     [              CRD_W-1:0] corner_w;
-  reg     [              CRD_W-1:0] size_v;
-  reg     [              CRD_W-1:0] size_w;
-  reg     [             WORD_W-1:0] coord_x;
-  reg     [             WORD_W-1:0] coord_y;
-  reg     [             WORD_W-1:0] coord_z;
-  reg     [             WORD_W-1:0] bank_sum;
-  reg     [             WORD_W-1:0] word;
-  integer                           corner;
+  wire signed [TSUM_W-1:0] tof_sum = $signed(
+      {3'b000, value_s4}
+  ) + {{(TSUM_W - PROD_W + AO_TOF_INTERP_W) {chord_prod_s4[PROD_W-1]}},
+       chord_prod_s4[PROD_W-1:AO_TOF_INTERP_W]};
+  reg [AO_TOFW_W-1:0] tof_weight;
+
+  always @(*) begin
+    if (!stp_tof_en) begin
+      tof_weight = TOF_ONE;
+    end else if (far_s4 || tof_sum[TSUM_W-1]) begin
+      tof_weight = {AO_TOFW_W{1'b0}};
+    end else if (tof_sum > TSUM_ONE) begin
+      tof_weight = TOF_ONE;
+    end else begin
+      tof_weight = tof_sum[AO_TOFW_W-1:0];
+    end
+  end
+
+  reg     [        CORNERS-1:0] in_image;
+  reg     [ CORNERS*BANK_W-1:0] bank;
+  reg     [CORNERS*BANK_AW-1:0] addr;
+  reg     [          CRD_W-1:0] corner_v;
+  reg     [          CRD_W-1:0] corner_w;
+  reg     [          CRD_W-1:0] size_v;
+  reg     [          CRD_W-1:0] size_w;
+  reg     [         WORD_W-1:0] coord_x;
+  reg     [         WORD_W-1:0] coord_y;
+  reg     [         WORD_W-1:0] coord_z;
+  reg     [         WORD_W-1:0] bank_sum;
+  reg     [         WORD_W-1:0] word;
+  integer                       corner;
 
   always @(*) begin
     case (axis_s4)
@@ -370,9 +381,6 @@ module ao_stepper #(
       end
     endcase
     for (corner = 0; corner < CORNERS; corner = corner + 1) begin
-      weight_prod = bil_s4[corner*AO_BIL_W+:AO_BIL_W] * tofw_s4;
-      weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] = weight_prod[12+:AO_WEIGHT_W];
-
       corner_v = {iv_s4[INT_W-1], iv_s4} + ((corner % 2 == 1) ? 1 : 0);
       corner_w = {iw_s4[INT_W-1], iw_s4} + ((corner / 2 == 1) ? 1 : 0);
       in_image[corner] = !corner_v[CRD_W-1] && !corner_w[CRD_W-1] &&
@@ -412,12 +420,84 @@ module ao_stepper #(
   end
 
   always @(posedge clk) begin
-    tag_s5    <= tag_s4;
-    last_s5   <= last_s4;
+    tag_s5      <= tag_s4;
+    last_s5     <= last_s4;
     in_image_s5 <= in_image;
-    bank_s5   <= bank;
-    addr_s5   <= addr;
-    weight_s5 <= weight;
+    bank_s5     <= bank;
+    addr_s5     <= addr;
+    tofw_s5     <= tof_weight;
+    bil_s5      <= bil_s4;
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 6: partial products of the corner weights
+  // -----------------------------------------------------------------------------
+  reg                       valid_s6;
+  reg [       AO_TAG_W-1:0] tag_s6;
+  reg                       last_s6;
+  reg [        CORNERS-1:0] in_image_s6;
+  reg [ CORNERS*BANK_W-1:0] bank_s6;
+  reg [CORNERS*BANK_AW-1:0] addr_s6;
+  reg [  CORNERS*PLO_W-1:0] prod_lo_s6;
+  reg [  CORNERS*PHI_W-1:0] prod_hi_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s6 <= 1'b0;
+    end else begin
+      valid_s6 <= valid_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s6      <= tag_s5;
+    last_s6     <= last_s5;
+    in_image_s6 <= in_image_s5;
+    bank_s6     <= bank_s5;
+    addr_s6     <= addr_s5;
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      prod_lo_s6[corner*PLO_W+:PLO_W] <= bil_s5[corner*AO_BIL_W+:AO_BIL_W] * tofw_s5[0+:TLO_W];
+      prod_hi_s6[corner*PHI_W+:PHI_W] <= bil_s5[corner*AO_BIL_W+:AO_BIL_W] * tofw_s5[TLO_W+:THI_W];
+    end
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 7: corner weights
+  // -----------------------------------------------------------------------------
+  reg                           valid_s7;
+  reg [           AO_TAG_W-1:0] tag_s7;
+  reg                           last_s7;
+  reg [            CORNERS-1:0] in_image_s7;
+  reg [     CORNERS*BANK_W-1:0] bank_s7;
+  reg [    CORNERS*BANK_AW-1:0] addr_s7;
+  reg [CORNERS*AO_WEIGHT_W-1:0] weight_s7;
+
+  reg [             WGTP_W-1:0] weight_prod;
+  reg [CORNERS*AO_WEIGHT_W-1:0] weight;
+
+  always @(*) begin
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      weight_prod = {{(WGTP_W - PLO_W) {1'b0}}, prod_lo_s6[corner*PLO_W+:PLO_W]} +
+          {prod_hi_s6[corner*PHI_W+:PHI_W], {TLO_W{1'b0}}};
+      weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] = weight_prod[WEIGHT_LSB+:AO_WEIGHT_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s7 <= 1'b0;
+    end else begin
+      valid_s7 <= valid_s6;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s7      <= tag_s6;
+    last_s7     <= last_s6;
+    in_image_s7 <= in_image_s6;
+    bank_s7     <= bank_s6;
+    addr_s7     <= addr_s6;
+    weight_s7   <= weight;
   end
 
   // -----------------------------------------------------------------------------
@@ -426,21 +506,22 @@ module ao_stepper #(
   genvar mask_corner;
   generate
     for (mask_corner = 0; mask_corner < CORNERS; mask_corner = mask_corner + 1) begin : g_mask
-      assign stp_out_mask[mask_corner] = in_image_s5[mask_corner] &&
-          (|weight_s5[mask_corner*AO_WEIGHT_W+:AO_WEIGHT_W]);
+      assign stp_out_mask[mask_corner] = in_image_s7[mask_corner] &&
+          (|weight_s7[mask_corner*AO_WEIGHT_W+:AO_WEIGHT_W]);
     end
   endgenerate
 
-  assign stp_out_valid  = valid_s5;
-  assign stp_out_tag    = tag_s5;
-  assign stp_out_last   = last_s5;
-  assign stp_out_bank   = bank_s5;
-  assign stp_out_addr   = addr_s5;
-  assign stp_out_weight = weight_s5;
-  assign stp_busy       = stp_active || valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5;
+  assign stp_out_valid = valid_s7;
+  assign stp_out_tag = tag_s7;
+  assign stp_out_last = last_s7;
+  assign stp_out_bank = bank_s7;
+  assign stp_out_addr = addr_s7;
+  assign stp_out_weight = weight_s7;
+  assign stp_busy = stp_active || valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5 ||
+      valid_s6 || valid_s7;
 
   // Fraction bits below each rounding point are dropped on purpose.
-  wire unused_low_bits = &{1'b0, arg_abs[TOF_G_LSB-1:0], chord_prod_s3[AO_TOF_INTERP_W-1:0],
+  wire unused_low_bits = &{1'b0, arg_abs[TOF_G_LSB-1:0], chord_prod_s4[AO_TOF_INTERP_W-1:0],
                            bil_prod0, bil_prod1, bil_prod2, bil_prod3, weight_prod, bank_sum, word};
 
 endmodule

@@ -15,6 +15,8 @@ rtl/ao_tof_table.v
 rtl/ao_lane_fifo.v
 rtl/ao_lane_issue.v
 rtl/ao_lane_inc.v
+rtl/ao_lane_fsum.v
+rtl/ao_lane_scale.v
 rtl/ao_lane.v
 rtl/ao_arbiter.v
 rtl/ao_return.v

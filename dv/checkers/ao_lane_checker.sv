@@ -97,12 +97,14 @@ module ao_lane_checker #(
   a_grant_has_request :
   assert property (@(posedge clk) disable iff (!rst_n) rat_grant |-> lan_rat_valid);
 
-  a_return_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rat_ret_valid && (SENS == 0) |-> slot_state[rat_ret_tag] == SLOT_RATIO);
-
-  a_no_ratio_in_sens :
-  assert property (@(posedge clk) disable iff (!rst_n) (SENS != 0) |-> !lan_rat_valid);
+  if (SENS == 0) begin : g_recon
+    a_return_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rat_ret_valid |-> slot_state[rat_ret_tag] == SLOT_RATIO);
+  end else begin : g_sens
+    a_no_ratio_in_sens :
+    assert property (@(posedge clk) disable iff (!rst_n) !lan_rat_valid);
+  end
 
   // ---------------------------------------------------------------------------
   // Order queues
@@ -147,9 +149,11 @@ module ao_lane_checker #(
     a_acc_inc_nonzero :
     assert property (@(posedge clk) disable iff (!rst_n) lan_acc_valid[port] |-> acc_inc != 32'd0);
 
-    a_return_outstanding :
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     ret_valid[port] && (SENS == 0) |-> out_count[ret_tag] != 11'd0);
+    if (SENS == 0) begin : g_return
+      a_return_outstanding :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       ret_valid[port] |-> out_count[ret_tag] != 11'd0);
+    end
 
     for (genvar other = port + 1; other < 4; other++) begin : g_pair
       a_img_one_per_bank :
@@ -200,10 +204,10 @@ bind ao_lane ao_lane_checker #(
     .slot_state_1   (slot_state[1]),
     .slot_state_2   (slot_state[2]),
     .slot_state_3   (slot_state[3]),
-    .out_count_0    (out_count[0]),
-    .out_count_1    (out_count[1]),
-    .out_count_2    (out_count[2]),
-    .out_count_3    (out_count[3]),
+    .out_count_0    (fwd_outstanding[0*OUT_W+:OUT_W]),
+    .out_count_1    (fwd_outstanding[1*OUT_W+:OUT_W]),
+    .out_count_2    (fwd_outstanding[2*OUT_W+:OUT_W]),
+    .out_count_3    (fwd_outstanding[3*OUT_W+:OUT_W]),
     .fwd_busy       (fwd_busy),
     .bwd_stp_busy   (bwd_stp_busy),
     .bwd_empty      (bwd_empty),
@@ -215,6 +219,6 @@ bind ao_lane ao_lane_checker #(
     .bwd_queue_pop  (bwd_queue_pop),
     .bwd_queue_full (bwd_queue_full),
     .bwd_queue_empty(bwd_queue_empty),
-    .bwd_fifo_push  (u_bwd_issue.iss_in_valid),
-    .bwd_fifo_full  (u_bwd_issue.iss_fifo_full)
+    .bwd_fifo_push  (u_inc.u_issue.iss_in_valid),
+    .bwd_fifo_full  (u_inc.u_issue.iss_fifo_full)
 );
