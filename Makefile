@@ -5,7 +5,7 @@ include tools/tools.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
-BUILDS := recon
+BUILDS := recon sens
 
 VERILATOR_LINT = verilator --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt
 SLANG_LINT     = slang --quiet -Irtl/include

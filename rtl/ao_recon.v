@@ -114,166 +114,166 @@ module ao_recon #(
   // Unit interconnect
   // ===========================================================================
   // registers
-  wire [                 7:0] reg_ring_count;
-  wire [                10:0] reg_crystals;
-  wire [                 9:0] reg_near_min;
-  wire [                 8:0] reg_tof_limit;
-  wire [                15:0] reg_gate_mask;
-  wire [                 7:0] reg_resync_len;
-  wire [                15:0] reg_subset_next;
-  wire                        reg_tof_en;
-  wire [     AO_TOFREG_W-1:0] reg_tof_bin;
-  wire [     AO_TOFREG_W-1:0] reg_tof_window;
-  wire [     AO_TOFREG_W-1:0] reg_tof_scale;
-  wire [                 4:0] reg_img_frac;
-  wire [                 5:0] reg_acc_frac;
-  wire [                 5:0] reg_update_shift;
-  wire [                23:0] reg_floor;
-  wire                        reg_run;
-  wire                        reg_clear_pending;
-  wire                        reg_flush_pending;
-  wire                        reg_resync;
-  wire                        reg_tbl_wr;
-  wire [                 1:0] reg_tbl_sel;
-  wire [                 9:0] reg_tbl_addr;
-  wire [                31:0] reg_tbl_data;
+  wire    [                     7:0] reg_ring_count;
+  wire    [                    10:0] reg_crystals;
+  wire    [                     9:0] reg_near_min;
+  wire    [                     8:0] reg_tof_limit;
+  wire    [                    15:0] reg_gate_mask;
+  wire    [                     7:0] reg_resync_len;
+  wire    [                    15:0] reg_subset_next;
+  wire                               reg_tof_en;
+  wire    [         AO_TOFREG_W-1:0] reg_tof_bin;
+  wire    [         AO_TOFREG_W-1:0] reg_tof_window;
+  wire    [         AO_TOFREG_W-1:0] reg_tof_scale;
+  wire    [                     4:0] reg_img_frac;
+  wire    [                     5:0] reg_acc_frac;
+  wire    [                     5:0] reg_update_shift;
+  wire    [                    23:0] reg_floor;
+  wire                               reg_run;
+  wire                               reg_clear_pending;
+  wire                               reg_flush_pending;
+  wire                               reg_resync;
+  wire                               reg_tbl_wr;
+  wire    [                     1:0] reg_tbl_sel;
+  wire    [                     9:0] reg_tbl_addr;
+  wire    [                    31:0] reg_tbl_data;
 
   // screen
-  wire                        scr_valid;
-  wire                        scr_marker;
-  wire                        scr_marker_bad;
-  wire [       AO_RING_W-1:0] scr_ring_a;
-  wire [      AO_INDEX_W-1:0] scr_index_a;
-  wire [       AO_RING_W-1:0] scr_ring_b;
-  wire [      AO_INDEX_W-1:0] scr_index_b;
-  wire [                 9:0] scr_tof;
-  wire [       AO_MULT_W-1:0] scr_mult;
-  wire [        AO_ADD_W-1:0] scr_add;
-  wire                        scr_time_valid;
-  wire [                47:0] scr_time;
-  wire [           CNT_W-1:0] scr_cnt_add;
-  wire                        scr_seeded;
-  wire                        scr_busy;
+  wire                               scr_valid;
+  wire                               scr_marker;
+  wire                               scr_marker_bad;
+  wire    [           AO_RING_W-1:0] scr_ring_a;
+  wire    [          AO_INDEX_W-1:0] scr_index_a;
+  wire    [           AO_RING_W-1:0] scr_ring_b;
+  wire    [          AO_INDEX_W-1:0] scr_index_b;
+  wire    [                     9:0] scr_tof;
+  wire    [           AO_MULT_W-1:0] scr_mult;
+  wire    [            AO_ADD_W-1:0] scr_add;
+  wire                               scr_time_valid;
+  wire    [                    47:0] scr_time;
+  wire    [               CNT_W-1:0] scr_cnt_add;
+  wire                               scr_seeded;
+  wire                               scr_busy;
 
   // setup
-  wire                        set_ready;
-  wire                        set_valid;
-  wire                        set_marker;
-  wire                        set_marker_bad;
-  wire [        AO_REC_W-1:0] set_rec;
-  wire                        set_empty_pulse;
-  wire                        set_busy;
+  wire                               set_ready;
+  wire                               set_valid;
+  wire                               set_marker;
+  wire                               set_marker_bad;
+  wire    [            AO_REC_W-1:0] set_rec;
+  wire                               set_empty_pulse;
+  wire                               set_busy;
 
   // control
-  wire [                 2:0] ctl_state;
-  wire                        ctl_take;
-  wire                        ctl_barrier_open;
-  wire                        ctl_ready;
-  wire [           LANES-1:0] ctl_rec_valid;
-  wire [        AO_REC_W-1:0] ctl_rec;
-  wire                        ctl_sweep_start;
-  wire [                 1:0] ctl_sweep_mode;
-  wire                        ctl_flush_go;
-  wire                        ctl_clear_ack;
-  wire                        ctl_run_clear;
-  wire                        ctl_subset_next;
-  wire                        ctl_cmd_pending;
-  wire                        ctl_acc_dirty;
-  wire [     AO_STICKY_W-1:0] ctl_sticky_set;
-  wire [           CNT_W-1:0] ctl_cnt_add;
+  wire    [                     2:0] ctl_state;
+  wire                               ctl_take;
+  wire                               ctl_barrier_open;
+  wire                               ctl_ready;
+  wire    [               LANES-1:0] ctl_rec_valid;
+  wire    [            AO_REC_W-1:0] ctl_rec;
+  wire                               ctl_sweep_start;
+  wire    [                     1:0] ctl_sweep_mode;
+  wire                               ctl_flush_go;
+  wire                               ctl_clear_ack;
+  wire                               ctl_run_clear;
+  wire                               ctl_subset_next;
+  wire                               ctl_cmd_pending;
+  wire                               ctl_acc_dirty;
+  wire    [         AO_STICKY_W-1:0] ctl_sticky_set;
+  wire    [               CNT_W-1:0] ctl_cnt_add;
 
   // lanes
-  wire [           LANES-1:0] lan_rec_ready;
-  wire [           LANES-1:0] lan_idle;
-  wire [          PUSHES-1:0] lan_img_valid;
-  wire [   PUSHES*BANK_W-1:0] lan_img_bank;
-  wire [PUSHES*IMG_PAYLOAD_W-1:0] lan_img_entry;
-  wire [          PUSHES-1:0] lan_acc_valid;
-  wire [   PUSHES*BANK_W-1:0] lan_acc_bank;
-  wire [PUSHES*ACC_PAYLOAD_W-1:0] lan_acc_entry;
-  wire [           LANES-1:0] lan_rat_valid;
-  wire [ LANES*RAT_REQ_W-1:0] lan_rat_entry;
+  wire    [               LANES-1:0] lan_rec_ready;
+  wire    [               LANES-1:0] lan_idle;
+  wire    [              PUSHES-1:0] lan_img_valid;
+  wire    [       PUSHES*BANK_W-1:0] lan_img_bank;
+  wire    [PUSHES*IMG_PAYLOAD_W-1:0] lan_img_entry;
+  wire    [              PUSHES-1:0] lan_acc_valid;
+  wire    [       PUSHES*BANK_W-1:0] lan_acc_bank;
+  wire    [PUSHES*ACC_PAYLOAD_W-1:0] lan_acc_entry;
+  wire    [               LANES-1:0] lan_rat_valid;
+  wire    [     LANES*RAT_REQ_W-1:0] lan_rat_entry;
 
   // arbiters and returns
-  wire [     LANES*BANKS-1:0] arb_img_full;
-  wire [           BANKS-1:0] arb_img_valid;
-  wire [    BANKS*LANE_W-1:0] arb_img_lane;
-  wire [BANKS*IMG_PAYLOAD_W-1:0] arb_img_payload;
-  wire                        arb_img_idle;
-  wire [     LANES*BANKS-1:0] arb_acc_full;
-  wire [           BANKS-1:0] arb_acc_valid;
-  wire [BANKS*ACC_PAYLOAD_W-1:0] arb_acc_payload;
-  wire                        arb_acc_idle;
-  wire [          PUSHES-1:0] ret_valid;
-  wire [    PUSHES*RET_W-1:0] ret_entry;
+  wire    [         LANES*BANKS-1:0] arb_img_full;
+  wire    [               BANKS-1:0] arb_img_valid;
+  wire    [        BANKS*LANE_W-1:0] arb_img_lane;
+  wire    [ BANKS*IMG_PAYLOAD_W-1:0] arb_img_payload;
+  wire                               arb_img_idle;
+  wire    [         LANES*BANKS-1:0] arb_acc_full;
+  wire    [               BANKS-1:0] arb_acc_valid;
+  wire    [ BANKS*ACC_PAYLOAD_W-1:0] arb_acc_payload;
+  wire                               arb_acc_idle;
+  wire    [              PUSHES-1:0] ret_valid;
+  wire    [        PUSHES*RET_W-1:0] ret_entry;
 
   // ratio
-  wire [           LANES-1:0] rat_grant;
-  wire                        rat_ret_valid;
-  wire [          LANE_W-1:0] rat_ret_lane;
-  wire [       RAT_RET_W-1:0] rat_ret_entry;
-  wire                        rat_clamp_pulse;
-  wire                        rat_idle;
+  wire    [               LANES-1:0] rat_grant;
+  wire                               rat_ret_valid;
+  wire    [              LANE_W-1:0] rat_ret_lane;
+  wire    [           RAT_RET_W-1:0] rat_ret_entry;
+  wire                               rat_clamp_pulse;
+  wire                               rat_idle;
 
   // accumulator banks
-  wire [           BANKS-1:0] rmw_sat_pulse;
-  wire [           BANKS-1:0] rmw_inc_pulse;
-  wire [           BANKS-1:0] rmw_idle;
-  wire [     BANKS*AO_ACC_W-1:0] acc_rd_data;
+  wire    [               BANKS-1:0] rmw_sat_pulse;
+  wire    [               BANKS-1:0] rmw_inc_pulse;
+  wire    [               BANKS-1:0] rmw_idle;
+  wire    [      BANKS*AO_ACC_W-1:0] acc_rd_data;
 
   // image banks
-  wire [   BANKS*AO_VOXEL_W-1:0] img_rd_data;
+  wire    [    BANKS*AO_VOXEL_W-1:0] img_rd_data;
 
   // sweep
-  wire [           BANKS-1:0] swp_img_rd_en;
-  wire [   BANKS*BANK_AW-1:0] swp_img_rd_addr;
-  wire [           BANKS-1:0] swp_img_wr_en;
-  wire [   BANKS*BANK_AW-1:0] swp_img_wr_addr;
-  wire [   BANKS*AO_VOXEL_W-1:0] swp_img_wr_data;
-  wire [   BANKS*AO_VOXEL_W-1:0] swp_img_wr_mask;
-  wire [           BANKS-1:0] swp_acc_rd_en;
-  wire [   BANKS*BANK_AW-1:0] swp_acc_rd_addr;
-  wire [           BANKS-1:0] swp_acc_wr_en;
-  wire [   BANKS*BANK_AW-1:0] swp_acc_wr_addr;
-  wire [     BANKS*AO_ACC_W-1:0] swp_acc_wr_data;
-  wire [     BANKS*AO_ACC_W-1:0] swp_acc_wr_mask;
-  wire                        swp_done;
-  wire                        swp_frame_err;
-  wire [                 4:0] swp_update_sat_add;
-  wire                        swp_flush_done;
-  wire                        swp_flushing;
+  wire    [               BANKS-1:0] swp_img_rd_en;
+  wire    [       BANKS*BANK_AW-1:0] swp_img_rd_addr;
+  wire    [               BANKS-1:0] swp_img_wr_en;
+  wire    [       BANKS*BANK_AW-1:0] swp_img_wr_addr;
+  wire    [    BANKS*AO_VOXEL_W-1:0] swp_img_wr_data;
+  wire    [    BANKS*AO_VOXEL_W-1:0] swp_img_wr_mask;
+  wire    [               BANKS-1:0] swp_acc_rd_en;
+  wire    [       BANKS*BANK_AW-1:0] swp_acc_rd_addr;
+  wire    [               BANKS-1:0] swp_acc_wr_en;
+  wire    [       BANKS*BANK_AW-1:0] swp_acc_wr_addr;
+  wire    [      BANKS*AO_ACC_W-1:0] swp_acc_wr_data;
+  wire    [      BANKS*AO_ACC_W-1:0] swp_acc_wr_mask;
+  wire                               swp_done;
+  wire                               swp_frame_err;
+  wire    [                     4:0] swp_update_sat_add;
+  wire                               swp_flush_done;
+  wire                               swp_flushing;
 
   // host memory port
-  wire [           BANKS-1:0] hm_img_rd_en;
-  wire [   BANKS*BANK_AW-1:0] hm_img_rd_addr;
-  wire [           BANKS-1:0] hm_img_wr_en;
-  wire [   BANKS*BANK_AW-1:0] hm_img_wr_addr;
-  wire [   BANKS*AO_VOXEL_W-1:0] hm_img_wr_data;
-  wire [   BANKS*AO_VOXEL_W-1:0] hm_img_wr_mask;
-  wire [           BANKS-1:0] hm_acc_rd_en;
-  wire [   BANKS*BANK_AW-1:0] hm_acc_rd_addr;
-  wire [           BANKS-1:0] hm_acc_wr_en;
-  wire [   BANKS*BANK_AW-1:0] hm_acc_wr_addr;
-  wire [     BANKS*AO_ACC_W-1:0] hm_acc_wr_data;
-  wire [     BANKS*AO_ACC_W-1:0] hm_acc_wr_mask;
-  wire                        hm_burst_open;
-  wire                        hm_acc_write_nonzero;
+  wire    [               BANKS-1:0] hm_img_rd_en;
+  wire    [       BANKS*BANK_AW-1:0] hm_img_rd_addr;
+  wire    [               BANKS-1:0] hm_img_wr_en;
+  wire    [       BANKS*BANK_AW-1:0] hm_img_wr_addr;
+  wire    [    BANKS*AO_VOXEL_W-1:0] hm_img_wr_data;
+  wire    [    BANKS*AO_VOXEL_W-1:0] hm_img_wr_mask;
+  wire    [               BANKS-1:0] hm_acc_rd_en;
+  wire    [       BANKS*BANK_AW-1:0] hm_acc_rd_addr;
+  wire    [               BANKS-1:0] hm_acc_wr_en;
+  wire    [       BANKS*BANK_AW-1:0] hm_acc_wr_addr;
+  wire    [      BANKS*AO_ACC_W-1:0] hm_acc_wr_data;
+  wire    [      BANKS*AO_ACC_W-1:0] hm_acc_wr_mask;
+  wire                               hm_burst_open;
+  wire                               hm_acc_write_nonzero;
 
   // Outputs this build does not use
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                15:0] unused_subset_count;
-  wire [                31:0] unused_sens_scale;
-  wire                        unused_cnt_clear;
-  wire                        unused_subset_err;
-  wire [    BANKS*LANE_W-1:0] arb_acc_lane;
-  wire                        swp_busy;
+  wire    [                    15:0] unused_subset_count;
+  wire    [                    31:0] unused_sens_scale;
+  wire                               unused_cnt_clear;
+  wire                               unused_subset_err;
+  wire    [        BANKS*LANE_W-1:0] arb_acc_lane;
+  wire                               swp_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Counters and sticky bits
   // ===========================================================================
-  reg  [                 4:0] acc_sat_count;
-  integer                     sat_bank;
+  reg     [                     4:0] acc_sat_count;
+  integer                            sat_bank;
 
   always @(*) begin
     acc_sat_count = 5'd0;
@@ -637,18 +637,18 @@ module ao_recon #(
 
   generate
     for (gi = 0; gi < BANKS; gi = gi + 1) begin : g_bank
-      wire               img_rd_en;
-      wire [BANK_AW-1:0] img_rd_addr;
-      wire               img_wr_en;
-      wire [BANK_AW-1:0] img_wr_addr;
+      wire                  img_rd_en;
+      wire [   BANK_AW-1:0] img_rd_addr;
+      wire                  img_wr_en;
+      wire [   BANK_AW-1:0] img_wr_addr;
       wire [AO_VOXEL_W-1:0] img_wr_data;
       wire [AO_VOXEL_W-1:0] img_wr_mask;
-      wire               acc_rd_en;
-      wire [BANK_AW-1:0] acc_rd_addr;
-      wire               acc_wr_en;
-      wire [BANK_AW-1:0] acc_wr_addr;
-      wire [AO_ACC_W-1:0] acc_wr_data;
-      wire [AO_ACC_W-1:0] acc_wr_mask;
+      wire                  acc_rd_en;
+      wire [   BANK_AW-1:0] acc_rd_addr;
+      wire                  acc_wr_en;
+      wire [   BANK_AW-1:0] acc_wr_addr;
+      wire [  AO_ACC_W-1:0] acc_wr_data;
+      wire [  AO_ACC_W-1:0] acc_wr_mask;
 
       // image bank port owner
       assign img_rd_en = sel_lanes ? arb_img_valid[gi]
