@@ -29,9 +29,9 @@ those of the interface specification, section 6.
    ao_stepper     stp\_          one Joseph stepper (forward or backward)
    ao_tof_table   tof\_          the lane's copy of the TOF table
    ao_lane_issue  iss\_          step buffer and corner pushes
-   ao_lane_fsum   fs\_           per-slot forward sums and read counts
+   ao_lane_fsum   fsum\_         per-slot forward sums and read counts
    ao_lane_inc    inc\_          increment multiply and rounding
-   ao_lane_scale  lsc\_          sens build scale from mult x L
+   ao_lane_scale  scale\_        sens build scale from mult x L
    ao_lane_fifo   fifo\_         small flop FIFO
    ao_arbiter     arb\_          per-lane per-bank queues, matching, request crossbar
    ao_return      ret\_          image read return crossbar
