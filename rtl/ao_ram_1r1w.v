@@ -21,6 +21,8 @@ module ao_ram_1r1w #(
   // ===========================================================================
   // Geometry
   // ===========================================================================
+  localparam [ADDR_W:0] DEPTH_END = DEPTH[ADDR_W:0];
+
 `ifdef AO_USE_MACROS
   localparam integer FLOP_BITS_MAX = 4096;
   localparam integer ARRAY_BITS = WIDTH * DEPTH;
@@ -65,15 +67,17 @@ module ao_ram_1r1w #(
       reg [WIDTH-1:0] rd_word_s1;
 
       always @(posedge clk) begin
-        if (ram_wr_en) begin
+        if (ram_wr_en && ({1'b0, ram_wr_addr} < DEPTH_END)) begin
           array_q[ram_wr_addr] <= (array_q[ram_wr_addr] & ~ram_wr_mask)
                                 | (ram_wr_data & ram_wr_mask);
         end
       end
 
       always @(posedge clk) begin
+        // An address past the last word reads zero, so a depth that is not a
+        // power of two has a defined result.
         if (ram_rd_en) begin
-          rd_word_s1 <= array_q[ram_rd_addr];
+          rd_word_s1 <= ({1'b0, ram_rd_addr} < DEPTH_END) ? array_q[ram_rd_addr] : {WIDTH{1'b0}};
         end
       end
 

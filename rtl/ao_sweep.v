@@ -416,7 +416,20 @@ module ao_sweep #(
   reg [CREDIT_W-1:0] fifo_count;
   wire [FIFO_W-1:0] fifo_head;
 
-  assign fifo_head = fifo_mem[fifo_rd_ptr];
+  reg [FIFO_W-1:0] fifo_head_mux;
+  integer fifo_entry;
+
+  // Select the head by comparison, because the depth is not a power of two
+  always @(*) begin
+    fifo_head_mux = {FIFO_W{1'b0}};
+    for (fifo_entry = 0; fifo_entry < FIFO_DEPTH; fifo_entry = fifo_entry + 1) begin
+      if (fifo_rd_ptr == fifo_entry[FIFO_AW-1:0]) begin
+        fifo_head_mux = fifo_mem[fifo_entry];
+      end
+    end
+  end
+
+  assign fifo_head = fifo_head_mux;
   assign m_axis_image_tvalid = (fifo_count != {CREDIT_W{1'b0}});
   assign m_axis_image_tdata = fifo_head[AO_BEAT_W-1:0];
   assign m_axis_image_tlast = fifo_head[AO_BEAT_W];
