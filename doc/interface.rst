@@ -626,6 +626,12 @@ below.
                                          no new burst is taken while a command
                                          is pending in IDLE
    subset marker and a RUN clear         the marker's sweep runs, then IDLE
+   RUN written as one in the cycle the   the hardware clear wins and RUN reads zero
+   hardware clears it
+   a command written in the cycle its    the new command stays pending and is served
+   predecessor is taken                  after it
+   RESYNC with words in the screen       the seeded flag clears, and the next good
+                                         word after the command seeds E again
    ===================================== ==============================================
 
 8 Host Interfaces
@@ -689,7 +695,8 @@ SLVERR and change nothing. Every register can be read at any time.
 A write-1 bit (W1) acts once and reads zero. A write-1-to-set bit (W1S) stays
 one while its command is pending or running. COUNTER_CLEAR clears every
 counter. RESYNC clears the screen's seeded flag and stale run. Tables are write
-only and read as zero. A write to a read-only register is answered with OKAY
+only and read as zero, and a table write stores the whole word whatever its
+byte strobes. A write to a read-only register is answered with OKAY
 and has no effect. A write to a register whose value is limited (RING_COUNT
 above 128, CRYSTALS_PER_RING above 1024, NEAR_MIN, RESYNC_LENGTH or FLOOR of
 zero, RING_COUNT or CRYSTALS_PER_RING of zero) stores the nearest legal

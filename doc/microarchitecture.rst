@@ -109,7 +109,7 @@ host port in IDLE. The top selects each bank port by ``ctl_state``.
    scr_time                48      its time
    scr_cnt_add             8 x 12  counter increments, counters 0 to 11 and 20
    scr_seeded              1       STATUS.SEQ_SEEDED
-   scr_busy                1       output register holds a word
+   scr_busy                1       a word is in the pipeline or output buffer
    ======================= ======= =================================================
 
 Inputs: ``s_axis_event_*``, ``ctl_take`` (state is RUN and CTRL.RUN is one),
@@ -227,6 +227,15 @@ are the full flags (LANES x BANKS), one matched request per bank
 ``arb_idle``. The payload starts with the word address in its low BANK_AW
 bits. ``ao_return`` delays the image side's matches by RAM_LATENCY and steers
 each bank's read data, weight and tag to port (b mod 4) of the matched lane.
+Its outputs are registered, so ``ret_valid`` follows ``arb_bank_valid`` by
+RAM_LATENCY + 1 cycles.
+
+With N = LANES and M = BANKS / 4, the head of a queue that keeps requesting
+is popped within W = N + M - 1 + (M - 1)(N - 1)(N + 2) / 2 cycles, which is
+34 at the pnr and full sizes and 2 at the formal size, and any entry within
+QUEUE_DEPTH x W cycles. The bound follows from the pointer rules of
+iterative round-robin matching ("Design of a Scheduling Mechanism for an ATM
+Switch", section 4.6.3). The arbiter's checker and testbench check it.
 
 4.5 Ratio unit
 --------------
@@ -246,7 +255,7 @@ Registers: IMG_FRAC, ACC_FRAC, FLOOR.
    Signal                  Width      Meaning
    ======================= ========== ==============================================
    arb_bank_valid (in)     1          increment
-   arb_bank_payload (in)   BANK_AW+32 {inc, addr}
+   arb_bank_payload (in)   BANK_AW+32 increment above the address
    dir_sel (in)            1          direct port owns the RAM
    dir_rd_en, dir_rd_addr  1, BANK_AW direct read
    dir_wr_en, dir_wr_addr  1, BANK_AW direct write
