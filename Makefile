@@ -2,6 +2,7 @@
 # Makefile : lint, elaboration and test targets
 # =============================================================================
 include tools/tools.mk
+include tools/synth.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
