@@ -508,6 +508,23 @@ accumulator would set the image to zero for good. The accumulator word is
 still cleared. Software chooses UPDATE_SHIFT = ACC_FRAC + the fraction bits of
 the inverse sensitivity image.
 
+6.8 Precision
+-------------
+
+The formats above bound the error of a forward sum against a float64
+projector on the same tables. A position carries 24 fraction bits and its
+slope is truncated once, so after at most 128 steps a position is within
+2^-17 voxel, and the 16-bit bilinear fraction adds at most 2^-16. The TOF
+argument drifts by at most 2^-9 table units over 128 steps, which moves the
+weight by at most 3 x 10^-5. Table values and corner weights are rounded at
+2^-25. The sum of the four corner weights of one step is therefore within
+about 6 x 10^-5 of its float64 value, and a forward sum over n steps through
+an image whose largest voxel is x_max is within 6 x 10^-5 n x_max. The
+relative target of 2^-10 is met wherever S is at least 0.06 n x_max in the
+units of section 6.4. FLOOR must be set at or above the expected count that
+this bound gives for the factors in use, so that every event below it is
+clamped rather than trusted.
+
 7 Control, Ordering and Errors
 ==============================
 
