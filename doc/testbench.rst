@@ -9,14 +9,16 @@ Anchoveta-OSEM Top Testbench
 1 Structure
 ===========
 
-The top-level testbench ``tb_top`` drives the recon top ``ao_recon`` through
-its ports only. It replays a script written by the transaction-level model and
-compares every register read, every host memory beat and every image stream
-beat with the values in the script and its data files. Expected values never
-come from the design.
+The top-level testbench ``tb_top`` drives the recon top ``ao_recon``, or the
+sens top ``ao_sens`` when ``AO_SENS`` is defined, through its ports only. It
+replays a script written by the transaction-level model and compares every
+register read, every host memory beat and every image stream beat with the
+values in the script and its data files. Expected values never come from the
+design.
 
 The testbench is built from plain SystemVerilog classes in the package
-``ao_tb_pkg``, each connected to one port group by a virtual interface.
+``ao_tb_pkg``, each connected to one port group by a virtual interface. The
+components are listed below.
 
 .. table:: Testbench components
 
@@ -33,27 +35,73 @@ The testbench is built from plain SystemVerilog classes in the package
    ``ao_scoreboard``      counts passed checks and errors
    ====================== ======================================================
 
-Random delays are drawn with ``$urandom``, so a run is repeated exactly by its
-seed. A transaction that sees ``aresetn`` low ends at once and is reported as
-lost. A stream beat that is on the bus when reset is asserted is dropped with
-its transfer, and the rest of the queue is sent after reset.
+The sens build has no inverse sensitivity stream, so its driver is not
+created and the ``invsens`` command is a script error there. Random delays
+are drawn with ``$urandom``, so a run is repeated exactly by its seed.
 
-The checker ``ao_recon_port_checker`` is bound to ``ao_recon``. It holds the
-protocol rules at the ports: valid held until ready with a stable payload on
-every channel, no ready or valid output in reset and in the first cycle after
-it, one register access of each kind and one memory burst at a time, B only
-after every W beat, RLAST on beat AxLEN + 1, BID and RID equal to the
-request's ID, and zero read data on error beats.
+The checker ``ao_recon_port_checker`` is bound to the top in use. It holds
+the protocol rules at the ports: valid held until ready with a stable payload
+on every channel, no ready or valid output in reset and in the first cycle
+after it, one register access of each kind and one memory burst at a time, B
+only after every W beat, RLAST on beat AxLEN + 1, BID and RID equal to the
+request's ID, and zero read data on error beats. Because every ready output
+is low in reset, no port can take a transfer there. In the sens build the
+inverse sensitivity inputs of the checker are tied low.
 
-2 Running
+Every assertion is switched off until the first falling clock edge. From a
+random start state the synchronized reset can already be low, and the flops
+then clear at the first rising edge instead of at a reset edge.
+
+2 Reset Behavior
+================
+
+``aresetn`` is low from time zero. The ``reset`` command drives it low right
+after a rising edge, and ``reset_at`` drives it low at a falling edge, so the
+asynchronous assertion is seen between two edges. Both release it right after
+a rising edge. The components act on reset as given below, from the first
+rising edge at which they see ``aresetn`` low.
+
+.. table:: Component behavior at reset
+
+   ====================== ======================================================
+   Component              Action
+   ====================== ======================================================
+   stream drivers         the word or beat on the bus (tvalid high) is dropped
+                          and counted, tvalid goes low, and the rest of the
+                          queue is sent after reset in order
+   image sink             tready keeps its random pattern, expected beats are
+                          kept and the beat count of the frame restarts at 0
+   AXI4-Lite master       the access in progress ends at once as lost, and
+                          every valid and ready goes low
+   AXI4 master            the burst in progress ends at once as lost, and
+                          every valid and ready goes low
+   ====================== ======================================================
+
+With the ``drop`` option of ``reset`` and ``reset_at``, every word and beat
+still queued on both drivers and every expected image beat not yet received
+is dropped while ``aresetn`` is low, just before it is released. The counts
+are printed as a note. A queue is never dropped outside reset, because a word
+already offered on the bus must stay there until it is taken.
+
+Note that CTRL reads zero after reset, so the block takes no event word and
+no inverse sensitivity beat until the script writes RUN or FLUSH again. A
+word left in a queue by a reset without ``drop`` is therefore sent only
+after that write.
+
+A foreground command that is cut by a reset fails, except a background burst
+that expects the outcome ``lost``.
+
+3 Running
 =========
 
-The testbench is compiled after the design's file list with ``dv/tb/tb.f``.
-The size is pnr unless ``AO_CFG_FULL`` or ``AO_CFG_FORMAL`` is defined, and
-``AO_TB_LANES`` overrides the number of lanes, so one case can run with one
-lane and with four. Both the simulator and Verilator 5 run it. Verilator
-stops at the first failed assertion unless ``+verilator+error+limit+N`` is
-given.
+The testbench is compiled after the design's file list (``rtl/recon.f``, or
+``rtl/sens.f`` with ``AO_SENS``) and ``dv/checkers/checkers.f`` with
+``dv/tb/tb.f``. The size is pnr unless ``AO_CFG_FULL`` or ``AO_CFG_FORMAL``
+is defined, and ``AO_TB_LANES`` overrides the number of lanes, so one case
+can run with one lane and with four. Both the simulator and Verilator 5 run
+it.
+
+The run-time options are listed below.
 
 .. table:: Run-time options
 
@@ -75,50 +123,134 @@ on a script or data file that cannot be read or parsed, on a script without
 ``end``, on expected image beats that never arrived, when the watchdog
 expires, and when no check ran at all.
 
-3 Script Format
+3.1 Random start state
+----------------------
+
+The same testbench runs from a random two-state start state of the design.
+It needs no define or plus argument of its own. The simulator's option for
+it, with the design top as its scope, is kept with the simulator's other
+commands under ``tools/``. In Verilator the design is built with
+``--x-initial unique`` and run with ``+verilator+rand+reset+2``.
+
+3.2 Verilator and coverage
+--------------------------
+
+Line, branch and user coverage are collected in Verilator with the commands
+below. ``-Wno-fatal`` is needed because the checkers carry width warnings.
+
+.. code-block:: text
+
+   verilator --binary --timing --assert --coverage-line --coverage-user \
+       -Wno-fatal --top-module tb_top -Mdir build/cov \
+       -f rtl/recon.f -f dv/checkers/checkers.f -f dv/tb/tb.f
+   build/cov/Vtb_top +case=build/sim/cases/smoke_4lane/script.txt \
+       +seed=1 +verilator+seed+1 +verilator+error+limit+100
+
+The sens build adds ``+define+AO_SENS`` and takes ``rtl/sens.f``. With
+``+verilator+error+limit+N`` a failed assertion prints its error and the run
+goes on to the summary. The port checker counts its own failures into the
+summary, but an assertion without an action block in a unit checker does
+not, and the run then ends with a zero exit status. A run under this option
+therefore fails when its log holds a line starting with ``%Error``. The
+coverage file ``coverage.dat`` is written in the working folder by a run that
+ends with ``$finish``, and a failed run writes none.
+
+4 Script Format
 ===============
 
 A script holds one command a line. A ``#`` starts a comment. Numbers are
-hexadecimal without a prefix, except CYCLES, STATE and INDEX, which are
-decimal.
+hexadecimal without a prefix, except CYCLES, DELAY, HOLD, STATE and INDEX,
+which are decimal. The commands are listed below.
 
 .. table:: Script commands
 
-   ============================= ===============================================
-   Command                       Action
-   ============================= ===============================================
-   ``reset CYCLES``              hold ``aresetn`` low for CYCLES cycles, release
-                                 it and wait 2 cycles
-   ``wr ADDR DATA [STRB]``       AXI4-Lite write, expect OKAY
-   ``wr_err ADDR DATA [STRB]``   AXI4-Lite write, expect SLVERR
-   ``rd ADDR DATA [MASK]``       AXI4-Lite read, expect OKAY and equal data
-                                 under MASK (default ffffffff)
-   ``rd_err ADDR``               AXI4-Lite read, expect SLVERR and zero data
-   ``mem_wr ADDR FILE``          write FILE from byte address ADDR in INCR
-                                 bursts of 1 to 16 beats, expect OKAY
-   ``mem_rd ADDR FILE``          read from ADDR in bursts of 1 to 16 beats,
-                                 compare every beat with FILE, expect OKAY
-   ``mem_wr_err ADDR BEATS``     one write burst of BEATS random beats, expect
-   ``[SIZE BURST]``              SLVERR
-   ``mem_rd_err ADDR BEATS``     one read burst, expect SLVERR, zero data on
-   ``[SIZE BURST]``              every beat and RLAST on the last
-   ``events FILE``               queue FILE on the event stream
-   ``invsens FILE``              queue FILE on the inverse sensitivity stream
-   ``expect FILE``               queue FILE as expected image stream beats
-   ``wait_events``               wait until every queued event word was taken
-   ``wait_out``                  wait until every expected beat was received
-   ``wait_state STATE``          poll STATUS until STATE is reached
-   ``wait CYCLES``               wait CYCLES cycles
-   ``counter INDEX VALUE``       read counter INDEX and compare with VALUE
-   ``irq LEVEL``                 compare ``irq`` with LEVEL (0 or 1)
-   ``end``                       end of the script
-   ============================= ===============================================
+   ================================= ===========================================
+   Command                           Action
+   ================================= ===========================================
+   ``reset CYCLES [drop]``           hold ``aresetn`` low for CYCLES cycles,
+                                     release it and wait 2 cycles
+   ``reset_at CYCLES DELAY [drop]``  in the background, after DELAY rising
+                                     edges, drive ``aresetn`` low at the next
+                                     falling edge, hold it for CYCLES rising
+                                     edges, release it and wait 2 cycles
+   ``wr ADDR DATA [STRB]``           AXI4-Lite write, expect OKAY
+   ``wr_err ADDR DATA [STRB]``       AXI4-Lite write, expect SLVERR
+   ``rd ADDR DATA [MASK]``           AXI4-Lite read, expect OKAY and equal
+                                     data under MASK (default ffffffff)
+   ``rd_err ADDR``                   AXI4-Lite read, expect SLVERR and zero
+                                     data
+   ``mem_wr ADDR FILE``              write FILE from byte address ADDR in INCR
+                                     bursts of 1 to 16 beats, expect OKAY
+   ``mem_rd ADDR FILE``              read from ADDR in bursts of 1 to 16
+                                     beats, compare every beat with FILE,
+                                     expect OKAY
+   ``mem_wr_err ADDR BEATS``         one write burst of BEATS random beats,
+   ``[SIZE BURST]``                  expect SLVERR
+   ``mem_rd_err ADDR BEATS``         one read burst, expect SLVERR, zero data
+   ``[SIZE BURST]``                  on every beat and RLAST on the last
+   ``bg_mem_wr ADDR FILE``           in the background, one write burst of
+   ``[HOLD [OUTCOME]]``              every beat of FILE, W beats offered from
+                                     HOLD cycles after AW was taken
+   ``bg_mem_rd ADDR FILE``           in the background, one read burst over
+   ``[HOLD [OUTCOME]]``              FILE, RREADY low for HOLD cycles after AR
+                                     was taken
+   ``wait_bg``                       wait until every background burst and
+                                     scheduled reset has ended
+   ``events FILE``                   queue FILE on the event stream
+   ``invsens FILE``                  queue FILE on the inverse sensitivity
+                                     stream (recon build only)
+   ``expect FILE``                   queue FILE as expected image stream beats
+   ``wait_events``                   wait until every queued event word was
+                                     taken, then 16 cycles
+   ``wait_out``                      wait until every expected beat was
+                                     received
+   ``wait_state STATE``              poll STATUS until STATE is reached
+   ``wait CYCLES``                   wait CYCLES cycles
+   ``counter INDEX VALUE``           read counter INDEX and compare with VALUE
+   ``irq LEVEL``                     compare ``irq`` with LEVEL (0 or 1)
+   ``end``                           wait for background work, end the script
+   ================================= ===========================================
 
 The memory bursts never cross a 4 KB boundary, and each takes a random ID
 that B and R must return. SIZE and BURST default to 5 and INCR (1), so the
 optional arguments of the error commands give bursts that break the port's
 rules. BEATS is 1 to 100 (hex). The script must begin with ``reset``,
 because ``aresetn`` is low from time zero.
+
+The 16 cycles at the end of ``wait_events`` cover the counter latency given
+in the interface specification (Counters), so a ``counter`` command right
+after it sees every word taken.
+
+4.1 Background commands
+-----------------------
+
+A background burst is one INCR burst of 32-byte beats with a random ID. Its
+FILE holds 1 to 128 beats and must not cross a 4 KB boundary. HOLD defaults
+to 0, which gives the usual random gaps. A HOLD above zero keeps the burst
+open for at least HOLD cycles after its address was taken, so a reset or a
+register write can land while it is open. OUTCOME is one of the values
+below, and the result is checked when the burst ends.
+
+.. table:: Background burst outcomes
+
+   ========== ==================================================================
+   Outcome    Check
+   ========== ==================================================================
+   ``okay``   (default) B is OKAY, or every R beat is OKAY and equal to FILE,
+              with the burst's ID and RLAST on the last beat
+   ``slverr`` B is SLVERR, or every R beat is SLVERR with zero data, with the
+              burst's ID and RLAST on the last beat
+   ``lost``   a reset ends the burst before B or the last R beat
+   ========== ==================================================================
+
+The script goes on while a background burst runs. Only one burst uses the
+AXI4 port at a time, so ``mem_wr``, ``mem_rd``, the error bursts and a
+further background burst wait until the background burst has ended. Only one
+reset is scheduled at a time, and ``reset`` or ``reset_at`` while a
+scheduled reset has not ended is a script error.
+
+4.2 Data files
+--------------
 
 Data files hold one value a line, most significant digit first, with exactly
 the number of digits given below.

@@ -1,5 +1,5 @@
 // =============================================================================
-// ao_recon_port_checker.sv : protocol rules at the recon top ports
+// ao_recon_port_checker.sv : protocol rules at the top ports
 // =============================================================================
 module ao_recon_port_checker (
     input logic         aclk,
@@ -446,7 +446,75 @@ module ao_recon_port_checker (
 
 endmodule
 
-bind ao_recon ao_recon_port_checker u_ao_recon_port_checker (
+// ---------------------------------------------------------------------------
+// Binds
+// ---------------------------------------------------------------------------
+// The sens top has no inverse sensitivity stream, so its inputs are tied off.
+`ifdef AO_SENS
+bind ao_sens ao_recon_port_checker u_port_checker (
+    .aclk                 (aclk),
+    .aresetn              (aresetn),
+    .s_axis_event_tdata   (s_axis_event_tdata),
+    .s_axis_event_tvalid  (s_axis_event_tvalid),
+    .s_axis_event_tready  (s_axis_event_tready),
+    .s_axil_awaddr        (s_axil_awaddr),
+    .s_axil_awvalid       (s_axil_awvalid),
+    .s_axil_awready       (s_axil_awready),
+    .s_axil_wdata         (s_axil_wdata),
+    .s_axil_wstrb         (s_axil_wstrb),
+    .s_axil_wvalid        (s_axil_wvalid),
+    .s_axil_wready        (s_axil_wready),
+    .s_axil_bresp         (s_axil_bresp),
+    .s_axil_bvalid        (s_axil_bvalid),
+    .s_axil_bready        (s_axil_bready),
+    .s_axil_araddr        (s_axil_araddr),
+    .s_axil_arvalid       (s_axil_arvalid),
+    .s_axil_arready       (s_axil_arready),
+    .s_axil_rdata         (s_axil_rdata),
+    .s_axil_rresp         (s_axil_rresp),
+    .s_axil_rvalid        (s_axil_rvalid),
+    .s_axil_rready        (s_axil_rready),
+    .s_axi_awid           (s_axi_awid),
+    .s_axi_awaddr         (s_axi_awaddr),
+    .s_axi_awlen          (s_axi_awlen),
+    .s_axi_awsize         (s_axi_awsize),
+    .s_axi_awburst        (s_axi_awburst),
+    .s_axi_awvalid        (s_axi_awvalid),
+    .s_axi_awready        (s_axi_awready),
+    .s_axi_wdata          (s_axi_wdata),
+    .s_axi_wstrb          (s_axi_wstrb),
+    .s_axi_wlast          (s_axi_wlast),
+    .s_axi_wvalid         (s_axi_wvalid),
+    .s_axi_wready         (s_axi_wready),
+    .s_axi_bid            (s_axi_bid),
+    .s_axi_bresp          (s_axi_bresp),
+    .s_axi_bvalid         (s_axi_bvalid),
+    .s_axi_bready         (s_axi_bready),
+    .s_axi_arid           (s_axi_arid),
+    .s_axi_araddr         (s_axi_araddr),
+    .s_axi_arlen          (s_axi_arlen),
+    .s_axi_arsize         (s_axi_arsize),
+    .s_axi_arburst        (s_axi_arburst),
+    .s_axi_arvalid        (s_axi_arvalid),
+    .s_axi_arready        (s_axi_arready),
+    .s_axi_rid            (s_axi_rid),
+    .s_axi_rdata          (s_axi_rdata),
+    .s_axi_rresp          (s_axi_rresp),
+    .s_axi_rlast          (s_axi_rlast),
+    .s_axi_rvalid         (s_axi_rvalid),
+    .s_axi_rready         (s_axi_rready),
+    .s_axis_invsens_tdata ('0),
+    .s_axis_invsens_tvalid(1'b0),
+    .s_axis_invsens_tready(1'b0),
+    .s_axis_invsens_tlast (1'b0),
+    .m_axis_image_tdata   (m_axis_image_tdata),
+    .m_axis_image_tvalid  (m_axis_image_tvalid),
+    .m_axis_image_tready  (m_axis_image_tready),
+    .m_axis_image_tlast   (m_axis_image_tlast),
+    .irq                  (irq)
+);
+`else
+bind ao_recon ao_recon_port_checker u_port_checker (
     .aclk                 (aclk),
     .aresetn              (aresetn),
     .s_axis_event_tdata   (s_axis_event_tdata),
@@ -508,3 +576,4 @@ bind ao_recon ao_recon_port_checker u_ao_recon_port_checker (
     .m_axis_image_tlast   (m_axis_image_tlast),
     .irq                  (irq)
 );
+`endif

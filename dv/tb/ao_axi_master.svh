@@ -25,15 +25,18 @@ class ao_axi_master;
     return chance(gap_pct) ? $urandom_range(3, 1) : 0;
   endfunction
 
-  // One write burst of LEN + 1 beats taken from BEATS starting at FIRST
+  // One write burst of LEN + 1 beats taken from BEATS starting at FIRST. With
+  // HOLD above zero no W beat is offered until HOLD cycles after AW was taken.
   task automatic write_burst(input logic [3:0] id, input logic [23:0] addr, input logic [7:0] len,
                              input logic [2:0] size, input logic [1:0] burst,
                              ref logic [255:0] beats[$], input int unsigned first,
-                             output logic [1:0] resp, output logic [3:0] bid, output bit aborted);
+                             output logic [1:0] resp, output logic [3:0] bid, output bit aborted,
+                             input int unsigned hold = 0);
     bit          aw_done;
     bit          w_hold;
     int unsigned aw_wait;
     int unsigned beat;
+    int unsigned w_wait;
 
     aborted = 1'b0;
     resp    = 2'bxx;
@@ -42,6 +45,7 @@ class ao_axi_master;
     w_hold  = 1'b0;
     beat    = 0;
     aw_wait = delay();
+    w_wait  = hold;
     vif.awid    <= id;
     vif.awaddr  <= addr;
     vif.awlen   <= len;
@@ -51,7 +55,9 @@ class ao_axi_master;
 
     while (!(aw_done && beat > 32'(len))) begin
       vif.awvalid <= !aw_done && aw_wait == 0;
-      if (beat <= 32'(len) && (w_hold || !chance(gap_pct))) begin
+      if (beat <= 32'(len) && (hold == 0 || (aw_done && w_wait == 0)) && (w_hold || !chance(
+              gap_pct
+          ))) begin
         vif.wvalid <= 1'b1;
         vif.wdata  <= beats[first+beat];
         vif.wlast  <= beat == 32'(len);
@@ -65,6 +71,7 @@ class ao_axi_master;
         aborted = 1'b1;
         return;
       end
+      if (aw_done && w_wait > 0) w_wait--;
       if (vif.awvalid && vif.awready) aw_done = 1'b1;
       if (vif.wvalid && vif.wready) begin
         beat++;
@@ -94,13 +101,15 @@ class ao_axi_master;
   endtask
 
   // One read burst, every beat returned with its response, ID and RLAST.
-  // An early RLAST ends the burst, so the caller sees fewer beats.
-  task automatic read_burst(input logic [3:0] id, input logic [23:0] addr, input logic [7:0] len,
-                            input logic [2:0] size, input logic [1:0] burst,
-                            ref logic [255:0] data[$], ref logic [1:0] resp[$],
-                            ref logic [3:0] rid[$], ref bit last[$], output bit aborted);
+  // An early RLAST ends the burst, so the caller sees fewer beats. With HOLD
+  // above zero RREADY stays low for HOLD cycles after AR was taken.
+  task automatic read_burst(
+      input logic [3:0] id, input logic [23:0] addr, input logic [7:0] len, input logic [2:0] size,
+      input logic [1:0] burst, ref logic [255:0] data[$], ref logic [1:0] resp[$],
+      ref logic [3:0] rid[$], ref bit last[$], output bit aborted, input int unsigned hold = 0);
     int unsigned ar_wait;
     int unsigned beat;
+    int unsigned r_wait;
 
     aborted = 1'b0;
     beat    = 0;
@@ -127,9 +136,11 @@ class ao_axi_master;
       if (ar_wait > 0) ar_wait--;
     end
     vif.arvalid <= 1'b0;
+    r_wait = hold;
 
     while (beat <= 32'(len)) begin
-      vif.rready <= !chance(stall_pct);
+      vif.rready <= r_wait == 0 && !chance(stall_pct);
+      if (r_wait > 0) r_wait--;
       @(posedge vif.aclk);
       if (!vif.aresetn) begin
         idle();

@@ -14,18 +14,22 @@ class ao_script;
   string                    file;
   int unsigned              line_no;
   string                    line;
-  string                    tokens   [$];
-  logic             [255:0] values   [$];
-  bit                       lasts    [$];
+  string                    tokens        [$];
+  logic             [255:0] values        [$];
+  bit                       lasts         [$];
   bit                       ended;
   bit                       broken;
   int unsigned              poll_gap;
+  bit                       reset_pending;
+  bit                       burst_pending;
 
   localparam int unsigned REG_STATUS = 32'h0014;
   localparam int unsigned REG_COUNTER_BASE = 32'h0100;
   localparam int unsigned BEAT_BYTES = 32;
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned BURST_MAX = 16;
+  localparam int unsigned COUNTER_SETTLE = 16;
+  localparam int unsigned RELEASE_CYCLES = 2;
 
   function new(ao_scoreboard sb, ao_axil_master axil, ao_axi_master axi, ao_stream_driver events,
                ao_stream_driver invsens, ao_stream_sink sink, virtual ao_sys_if sys);
@@ -38,6 +42,8 @@ class ao_script;
     this.sys = sys;
     ended = 1'b0;
     broken = 1'b0;
+    reset_pending = 1'b0;
+    burst_pending = 1'b0;
     line_no = 0;
     poll_gap = 4;
   endfunction
@@ -536,12 +542,155 @@ class ao_script;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Background bursts
+  // ---------------------------------------------------------------------------
+  // The port has one AXI4 master, so every AXI4 command waits for it
+  task automatic wait_burst();
+    while (burst_pending) @(posedge sys.aclk);
+  endtask
+
+  // One burst over every beat of FILE, run beside the script. OUTCOME is
+  // okay, slverr or lost (cut by a reset).
+  task automatic cmd_background_burst(bit write);
+    logic            [255:0] addr;
+    longint unsigned         hold;
+    string                   outcome;
+    string                   origin;
+    logic            [255:0] beats   [$];
+    int unsigned             room;
+
+    if (!arity(2, 4) || !arg_hex(1, 6, addr) || !load(tokens[2], 64, 1'b0)) return;
+    hold = 0;
+    if (tokens.size() > 3 && !arg_dec(3, hold)) return;
+    outcome = tokens.size() > 4 ? tokens[4] : "okay";
+    if (outcome != "okay" && outcome != "slverr" && outcome != "lost") begin
+      syntax($sformatf("outcome '%s' is not okay, slverr or lost", outcome));
+      return;
+    end
+    room = (PAGE_BYTES - (int'(addr[23:0]) % PAGE_BYTES) + BEAT_BYTES - 1) / BEAT_BYTES;
+    if (values.size() > 256 || values.size() > room) begin
+      syntax("background burst longer than 256 beats or crossing a 4 KB page");
+      return;
+    end
+    beats  = values;
+    origin = sb.where;
+    wait_burst();
+    burst_pending = 1'b1;
+    fork
+      begin
+        background_burst(write, addr[23:0], beats, int'(hold), outcome, origin);
+        burst_pending = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic background_burst(bit write, logic [23:0] addr, logic [255:0] beats[$],
+                                  int unsigned hold, string outcome, string origin);
+    logic  [  3:0] id;
+    logic  [  7:0] len;
+    logic  [  3:0] bid;
+    logic  [  1:0] bresp;
+    logic  [255:0] data    [$];
+    logic  [  1:0] resp    [$];
+    logic  [  3:0] rid     [$];
+    bit            last    [$];
+    bit            aborted;
+    logic  [  1:0] want;
+    string         kind;
+    string         what;
+
+    id = 4'($urandom);
+    len = 8'(beats.size() - 1);
+    want = outcome == "slverr" ? RESP_SLVERR : RESP_OKAY;
+    kind = write ? "write" : "read";
+    what = $sformatf("background %s burst from %s at %06h of %0d beats", kind, origin, addr,
+                     beats.size());
+    if (write) begin
+      axi.write_burst(id, addr, len, SIZE_BEAT, BURST_INCR, beats, 0, bresp, bid, aborted, hold);
+      if (outcome == "lost") sb.check(aborted, {what, " completed, expected it lost to reset"});
+      else if (aborted) sb.fail({what, " lost to reset"});
+      else
+        sb.check(bresp === want && bid === id, $sformatf(
+                 "%s answered %s ID %h, expected %s ID %h",
+                 what,
+                 resp_name(
+                     bresp
+                 ),
+                 bid,
+                 resp_name(
+                     want
+                 ),
+                 id
+                 ));
+      return;
+    end
+
+    axi.read_burst(id, addr, len, SIZE_BEAT, BURST_INCR, data, resp, rid, last, aborted, hold);
+    if (outcome == "lost") begin
+      sb.check(aborted, {what, " completed, expected it lost to reset"});
+      return;
+    end
+    if (aborted) begin
+      sb.fail({what, " lost to reset"});
+      return;
+    end
+    if (data.size() != beats.size())
+      sb.fail($sformatf("%s ended after %0d beats", what, data.size()));
+    for (int unsigned k = 0; k < data.size(); k++) begin
+      logic [255:0] expected;
+      expected = outcome == "slverr" ? '0 : beats[k];
+      sb.check(
+          resp[k] === want && rid[k] === id && last[k] == (k == beats.size() - 1) &&
+          data[k] === expected,
+          $sformatf(
+          "%s beat %0d answered %s ID %h RLAST %0b\n    got      %h\n    expected %h %s ID %h",
+          what,
+          k,
+          resp_name(
+              resp[k]
+          ),
+          rid[k],
+          last[k],
+          data[k],
+          expected,
+          resp_name(
+              want
+          ),
+          id
+          ));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stream commands
   // ---------------------------------------------------------------------------
   task automatic cmd_queue(ao_stream_driver driver, int unsigned digits, bit framed);
+    if (driver == null) begin
+      syntax("the sens build has no inverse sensitivity stream");
+      return;
+    end
     if (!arity(1, 1) || !load(tokens[1], digits, framed)) return;
     foreach (values[k]) driver.push(values[k], lasts[k]);
   endtask
+
+  // Every word on the way is dropped while the ports are quiet in reset
+  function void drop_queues();
+    int unsigned words;
+    int unsigned beats;
+    int unsigned expected;
+    words    = events.queue.size();
+    beats    = invsens == null ? 0 : invsens.queue.size();
+    expected = sink.expected.size();
+    events.clear();
+    if (invsens != null) invsens.clear();
+    sink.clear();
+    sb.note($sformatf(
+            "reset dropped %0d event words, %0d inverse sensitivity beats, %0d expected beats",
+            words,
+            beats,
+            expected
+            ));
+  endfunction
 
   task automatic cmd_expect();
     if (!arity(1, 1) || !load(tokens[1], 64, 1'b1)) return;
@@ -551,13 +700,71 @@ class ao_script;
   // ---------------------------------------------------------------------------
   // Control commands
   // ---------------------------------------------------------------------------
+  function bit drop_arg(int unsigned index, output bit drop);
+    drop = 1'b0;
+    if (tokens.size() <= index) return 1'b1;
+    if (tokens[index] != "drop") begin
+      syntax($sformatf("expected 'drop', found '%s'", tokens[index]));
+      return 1'b0;
+    end
+    drop = 1'b1;
+    return 1'b1;
+  endfunction
+
   task automatic cmd_reset();
     longint unsigned cycles;
-    if (!arity(1, 1) || !arg_dec(1, cycles)) return;
+    bit              drop;
+    if (!arity(1, 2) || !arg_dec(1, cycles) || !drop_arg(2, drop)) return;
+    if (reset_pending) begin
+      syntax("a scheduled reset has not ended");
+      return;
+    end
     sys.aresetn <= 1'b0;
     repeat (int'(cycles)) @(posedge sys.aclk);
+    if (drop) drop_queues();
     sys.aresetn <= 1'b1;
-    repeat (2) @(posedge sys.aclk);
+    repeat (RELEASE_CYCLES) @(posedge sys.aclk);
+  endtask
+
+  // Reset in the background. aresetn falls at the falling clock edge after
+  // DELAY rising edges, so it is asserted between two edges.
+  task automatic cmd_reset_at();
+    longint unsigned cycles;
+    longint unsigned delay;
+    bit              drop;
+    if (!arity(2, 3) || !arg_dec(1, cycles) || !arg_dec(2, delay) || !drop_arg(3, drop)) return;
+    if (cycles == 0) begin
+      syntax("reset of zero cycles");
+      return;
+    end
+    if (reset_pending) begin
+      syntax("a scheduled reset has not ended");
+      return;
+    end
+    reset_pending = 1'b1;
+    fork
+      begin
+        repeat (int'(delay)) @(posedge sys.aclk);
+        @(negedge sys.aclk);
+        sys.aresetn <= 1'b0;
+        repeat (int'(cycles)) @(posedge sys.aclk);
+        if (drop) drop_queues();
+        sys.aresetn <= 1'b1;
+        repeat (RELEASE_CYCLES) @(posedge sys.aclk);
+        reset_pending = 1'b0;
+      end
+    join_none
+  endtask
+
+  task automatic wait_background();
+    while (reset_pending || burst_pending) @(posedge sys.aclk);
+  endtask
+
+  // Counters may show a word up to COUNTER_SETTLE cycles after it was taken
+  task automatic cmd_wait_events();
+    if (!arity(0, 0)) return;
+    while (events.busy()) @(posedge sys.aclk);
+    repeat (COUNTER_SETTLE) @(posedge sys.aclk);
   endtask
 
   task automatic cmd_wait();
@@ -573,20 +780,41 @@ class ao_script;
       "wr_err":      cmd_write(1'b1);
       "rd":          cmd_read();
       "rd_err":      cmd_read_error();
-      "mem_wr":      cmd_mem_write();
-      "mem_rd":      cmd_mem_read();
-      "mem_wr_err":  cmd_mem_write_error();
-      "mem_rd_err":  cmd_mem_read_error();
+      "reset_at":    cmd_reset_at();
+      "mem_wr": begin
+        wait_burst();
+        cmd_mem_write();
+      end
+      "mem_rd": begin
+        wait_burst();
+        cmd_mem_read();
+      end
+      "mem_wr_err": begin
+        wait_burst();
+        cmd_mem_write_error();
+      end
+      "mem_rd_err": begin
+        wait_burst();
+        cmd_mem_read_error();
+      end
+      "bg_mem_wr":   cmd_background_burst(1'b1);
+      "bg_mem_rd":   cmd_background_burst(1'b0);
+      "wait_bg":     if (arity(0, 0)) wait_background();
       "events":      cmd_queue(events, 32, 1'b0);
       "invsens":     cmd_queue(invsens, 64, 1'b1);
       "expect":      cmd_expect();
-      "wait_events": if (arity(0, 0)) while (events.busy()) @(posedge sys.aclk);
+      "wait_events": cmd_wait_events();
       "wait_out":    if (arity(0, 0)) while (sink.pending()) @(posedge sys.aclk);
       "wait_state":  cmd_wait_state();
       "wait":        cmd_wait();
       "counter":     cmd_counter();
       "irq":         cmd_irq();
-      "end":         if (arity(0, 0)) ended = 1'b1;
+      "end": begin
+        if (arity(0, 0)) begin
+          wait_background();
+          ended = 1'b1;
+        end
+      end
       default:       syntax($sformatf("unknown command '%s'", tokens[0]));
     endcase
   endtask

@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_top.sv : top-level testbench of the recon build
+// tb_top.sv : top-level testbench of the recon and sens builds
 // =============================================================================
 module tb_top;
   import ao_tb_pkg::*;
@@ -28,6 +28,11 @@ module tb_top;
   localparam int unsigned GAP_PCT_DEFAULT = 25;
   localparam int unsigned STALL_PCT_DEFAULT = 25;
   localparam int unsigned DRAIN_CYCLES = 100;
+`ifdef AO_SENS
+  localparam string BUILD = "sens";
+`else
+  localparam string BUILD = "recon";
+`endif
 
   // ---------------------------------------------------------------------------
   // Clock, reset and port bundles
@@ -65,6 +70,75 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
+`ifdef AO_SENS
+  ao_sens #(
+      .NX         (CFG_NX),
+      .NY         (CFG_NY),
+      .NZ         (CFG_NZ),
+      .LANES      (LANES),
+      .BANKS      (CFG_BANKS),
+      .RAM_LATENCY(CFG_RAM_LATENCY),
+      .QUEUE_DEPTH(CFG_QUEUE_DEPTH),
+      .MATCH_ITER (CFG_MATCH_ITER)
+  ) u_dut (
+      .aclk               (aclk),
+      .aresetn            (sys.aresetn),
+      .s_axis_event_tdata (event_bus.tdata[127:0]),
+      .s_axis_event_tvalid(event_bus.tvalid),
+      .s_axis_event_tready(event_bus.tready),
+      .s_axil_awaddr      (axil_bus.awaddr),
+      .s_axil_awvalid     (axil_bus.awvalid),
+      .s_axil_awready     (axil_bus.awready),
+      .s_axil_wdata       (axil_bus.wdata),
+      .s_axil_wstrb       (axil_bus.wstrb),
+      .s_axil_wvalid      (axil_bus.wvalid),
+      .s_axil_wready      (axil_bus.wready),
+      .s_axil_bresp       (axil_bus.bresp),
+      .s_axil_bvalid      (axil_bus.bvalid),
+      .s_axil_bready      (axil_bus.bready),
+      .s_axil_araddr      (axil_bus.araddr),
+      .s_axil_arvalid     (axil_bus.arvalid),
+      .s_axil_arready     (axil_bus.arready),
+      .s_axil_rdata       (axil_bus.rdata),
+      .s_axil_rresp       (axil_bus.rresp),
+      .s_axil_rvalid      (axil_bus.rvalid),
+      .s_axil_rready      (axil_bus.rready),
+      .s_axi_awid         (axi_bus.awid),
+      .s_axi_awaddr       (axi_bus.awaddr),
+      .s_axi_awlen        (axi_bus.awlen),
+      .s_axi_awsize       (axi_bus.awsize),
+      .s_axi_awburst      (axi_bus.awburst),
+      .s_axi_awvalid      (axi_bus.awvalid),
+      .s_axi_awready      (axi_bus.awready),
+      .s_axi_wdata        (axi_bus.wdata),
+      .s_axi_wstrb        (axi_bus.wstrb),
+      .s_axi_wlast        (axi_bus.wlast),
+      .s_axi_wvalid       (axi_bus.wvalid),
+      .s_axi_wready       (axi_bus.wready),
+      .s_axi_bid          (axi_bus.bid),
+      .s_axi_bresp        (axi_bus.bresp),
+      .s_axi_bvalid       (axi_bus.bvalid),
+      .s_axi_bready       (axi_bus.bready),
+      .s_axi_arid         (axi_bus.arid),
+      .s_axi_araddr       (axi_bus.araddr),
+      .s_axi_arlen        (axi_bus.arlen),
+      .s_axi_arsize       (axi_bus.arsize),
+      .s_axi_arburst      (axi_bus.arburst),
+      .s_axi_arvalid      (axi_bus.arvalid),
+      .s_axi_arready      (axi_bus.arready),
+      .s_axi_rid          (axi_bus.rid),
+      .s_axi_rdata        (axi_bus.rdata),
+      .s_axi_rresp        (axi_bus.rresp),
+      .s_axi_rlast        (axi_bus.rlast),
+      .s_axi_rvalid       (axi_bus.rvalid),
+      .s_axi_rready       (axi_bus.rready),
+      .m_axis_image_tdata (image_bus.tdata),
+      .m_axis_image_tvalid(image_bus.tvalid),
+      .m_axis_image_tready(image_bus.tready),
+      .m_axis_image_tlast (image_bus.tlast),
+      .irq                (sys.irq)
+  );
+`else
   ao_recon #(
       .NX         (CFG_NX),
       .NY         (CFG_NY),
@@ -136,6 +210,7 @@ module tb_top;
       .m_axis_image_tlast   (image_bus.tlast),
       .irq                  (sys.irq)
   );
+`endif
 
   // ---------------------------------------------------------------------------
   // Test components
@@ -161,9 +236,8 @@ module tb_top;
 
   // A run without a single check has verified nothing, so it fails
   task automatic finish_run();
-    if (u_dut.u_ao_recon_port_checker.failures != 0)
-      sb.fail($sformatf(
-              "%0d port protocol assertions failed", u_dut.u_ao_recon_port_checker.failures));
+    if (u_dut.u_port_checker.failures != 0)
+      sb.fail($sformatf("%0d port protocol assertions failed", u_dut.u_port_checker.failures));
     if (sb.passed == 0 && sb.failed == 0) sb.fail("no check ran");
     $display("%0d cycles", sys.cycle);
     $display("%0d passed, %0d failed", sb.passed, sb.failed);
@@ -194,18 +268,20 @@ module tb_top;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = GAP_PCT_DEFAULT;
     if (!$value$plusargs("stall_pct=%d", stall_pct)) stall_pct = STALL_PCT_DEFAULT;
 
-    axil            = new(axil_bus);
-    axi             = new(axi_bus);
-    events          = new("event", event_bus);
-    invsens         = new("invsens", invsens_bus);
-    sink            = new(image_bus, sb, CFG_NX, CFG_NY);
-    axil.gap_pct    = gap_pct;
-    axil.stall_pct  = stall_pct;
-    axi.gap_pct     = gap_pct;
-    axi.stall_pct   = stall_pct;
-    events.gap_pct  = gap_pct;
-    invsens.gap_pct = gap_pct;
-    sink.stall_pct  = stall_pct;
+    axil   = new(axil_bus);
+    axi    = new(axi_bus);
+    events = new("event", event_bus);
+`ifndef AO_SENS
+    invsens = new("invsens", invsens_bus);
+`endif
+    sink           = new(image_bus, sb, CFG_NX, CFG_NY);
+    axil.gap_pct   = gap_pct;
+    axil.stall_pct = stall_pct;
+    axi.gap_pct    = gap_pct;
+    axi.stall_pct  = stall_pct;
+    events.gap_pct = gap_pct;
+    if (invsens != null) invsens.gap_pct = gap_pct;
+    sink.stall_pct = stall_pct;
     axil.idle();
     axi.idle();
     script = new(sb, axil, axi, events, invsens, sink, sys);
@@ -216,15 +292,18 @@ module tb_top;
       finish_run();
     end
     case_name = case_of(case_path);
-    $display("case %s, size %0dx%0dx%0d, %0d lanes, gaps %0d%%, stalls %0d%%", case_path, CFG_NX,
-             CFG_NY, CFG_NZ, LANES, gap_pct, stall_pct);
+    $display("case %s, %s build, size %0dx%0dx%0d, %0d lanes, gaps %0d%%, stalls %0d%%", case_path,
+             BUILD, CFG_NX, CFG_NY, CFG_NZ, LANES, gap_pct, stall_pct);
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
 
     fork
       events.run();
-      invsens.run();
       sink.run();
     join_none
+    if (invsens != null)
+      fork
+        invsens.run();
+      join_none
 
     script.run(case_path);
 
@@ -233,9 +312,21 @@ module tb_top;
     if (sink.pending())
       sb.fail($sformatf("%0d expected image beats never arrived", sink.expected.size()));
     if (events.busy()) sb.note($sformatf("%0d event words were not taken", events.queue.size()));
-    if (invsens.busy())
+    if (invsens != null && invsens.busy())
       sb.note($sformatf("%0d inverse sensitivity beats were not taken", invsens.queue.size()));
     finish_run();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions from the first falling edge
+  // ---------------------------------------------------------------------------
+  // From a random start state the synchronized reset can already be low, so
+  // the flops see no reset edge and only clear at the first rising edge. Every
+  // assertion skips that edge to avoid reporting the start state.
+  initial begin
+    $assertoff;
+    @(negedge aclk);
+    $asserton;
   end
 
   // ---------------------------------------------------------------------------
