@@ -718,7 +718,8 @@ and has no effect. A write to a register whose value is limited (RING_COUNT
 above 128, CRYSTALS_PER_RING above 1024, NEAR_MIN, RESYNC_LENGTH or FLOOR of
 zero, RING_COUNT or CRYSTALS_PER_RING of zero) stores the nearest legal
 value. ``irq`` is the OR of STICKY AND
-IRQ_ENABLE, from a flop.
+IRQ_ENABLE, from a flop. STICKY and ``irq`` show an event at most 16 cycles after
+the state change or pulse that caused it.
 
 8.2 Image and accumulator port
 ------------------------------

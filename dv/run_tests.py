@@ -13,6 +13,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
+SENS_FILES = "rtl/sens.f"
 TIMEOUT_S = 1800
 
 
@@ -57,19 +58,28 @@ def command(test, build):
     defines = [d for d in test.get("defines", "").split(",") if d]
     plusargs = [p for p in test.get("plusargs", "").split(",") if p]
     if test["kind"] == "case":
-        files = TOP_FILES
+        sens = "AO_SENS" in defines
+        files = [SENS_FILES if sens else TOP_FILES[0]] + TOP_FILES[1:]
         top = "tb_top"
         case_dir = os.path.join(build, "cases", test["case"])
         plusargs.append("+case=" + os.path.join(case_dir, "script.txt"))
     else:
         files = test["files"].split(",")
         top = test["top"]
+    if test.get("init") == "random":
+        init = os.environ.get("SIM_RANDOM_INIT")
+        if not init:
+            raise RuntimeError("SIM_RANDOM_INIT is not set")
+        plusargs.insert(0, init.format(seed=test.get("seed", "1"),
+                                       dut="ao_sens" if "AO_SENS" in defines
+                                       else "ao_recon"))
     return template.format(
         defines=" ".join("+define+" + d for d in defines),
         files=" ".join("-f " + f for f in files),
         top=top,
         seed=test.get("seed", "1"),
-        plusargs=" ".join(shlex.quote(p) for p in plusargs))
+        plusargs=" ".join(p if p.startswith("--") else shlex.quote(p)
+                          for p in plusargs))
 
 
 def run(test, build):

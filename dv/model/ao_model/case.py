@@ -1030,6 +1030,8 @@ def reset_values(session):
                  "TIME_HI"):
         session.rd(tm.REG[name])
     session.counters()
+    # sticky bits and irq trail their cause by up to 16 cycles
+    session.emit("wait 16")
     session.emit("irq", 0)
 
 
@@ -1062,6 +1064,8 @@ def build_reset(session, desc):
     model.command_idle()
     session.emit("wait_state", STATE_CODE["CLEAR"])
     session.emit("wait_state", STATE_CODE["IDLE"])
+    # sticky bits and irq trail their cause by up to 16 cycles
+    session.emit("wait 16")
     session.emit("irq", 1)
 
     session.comment("part of a subset, then reset with work in flight")
