@@ -8,6 +8,10 @@
 SIM_TEMPLATE ?= poppy sim {defines} {files} --top {top} --seed {seed} {plusargs}
 export SIM_TEMPLATE
 
+# Start from a random two-state value in every flop and memory of the DUT
+SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module {dut}
+export SIM_RANDOM_INIT
+
 # Elaboration check: refuses latches, combinational loops, undriven and
 # multiply driven nets.
 ELAB_CMD = gatesyn lint --rules chip --no-latches
