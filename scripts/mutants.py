@@ -1,0 +1,402 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draws, applies and runs the RTL mutants
+# =============================================================================
+import argparse
+import concurrent.futures
+import glob
+import hashlib
+import os
+import random
+import re
+import shutil
+import signal
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new",
+           "test", "result"]
+EXCLUDED = {"ao_recon.v", "ao_sens.v", "ao_recip_seed_rom.v", "ao_length_rom.v",
+            "ao_ram_1r1w.v", "ao_reset_sync.v"}
+PER_CLASS = 15
+PER_FILE = 2
+RUN_TIMEOUT_S = 900
+WATCHDOG_FACTOR = 3
+LOG_TAIL = 1 << 20
+
+# -----------------------------------------------------------------------------
+# Test of each unit
+# -----------------------------------------------------------------------------
+UNIT_TESTS = {
+    "ao_arbiter": "unit_arbiter_*",
+    "ao_rmw": "unit_rmw_*",
+    "ao_screen": "top_rejects",
+    "ao_regs": "top_markers",
+    "ao_control": "top_markers",
+    "ao_hostmem": "top_markers",
+    "ao_setup": "top_corners",
+    "ao_sweep": "top_framing",
+    "ao_lane_scale": "top_sens",
+    "ao_sweep_sens": "top_sens",
+}
+DEFAULT_TEST = "top_smoke_4lane"
+
+CONTROL = re.compile(
+    r"(?i:state|valid|ready|count|cnt|credit|ptr|pointer|full|empty|idle|busy|"
+    r"grant|done|pending|barrier|take|push|pop|match|request|accept|ack|start|"
+    r"last|enable|_en\b|run|flush|clear|stall|err|irq|sticky|seq|drain|issue|"
+    r"fire|phase|marker|head|found|sel|mode|wait|open|resync|reject|bad|dirty|"
+    r"settle|hold|prefer)|\bST_")
+SKIP = re.compile(r"^\s*(//|/\*|\*|`|input|output|inout|parameter|localparam|"
+                  r"genvar|integer|module|endmodule|function|endfunction|task|"
+                  r"endtask|generate|endgenerate|for\s*\(|\$)")
+OPERAND = re.compile(r"[\w)\]}']")
+ASSIGN = re.compile(r"(?<![=!<>])<?=(?!=)")
+SENS_BLOCKS = re.compile(r"begin\s*:\s*(g_sens|g_no_fwd)\b")
+
+# -----------------------------------------------------------------------------
+# Operators
+# -----------------------------------------------------------------------------
+BINARY = [
+    ("== to !=", r"(?<![=!<>])==(?!=)", "!="),
+    ("!= to ==", r"!=(?!=)", "=="),
+    ("< to <=", r"(?<![<])<(?![<=])", "<="),
+    ("> to >=", r"(?<![>=-])>(?![>=])", ">="),
+    (">= to >", r"(?<![>])>=", ">"),
+    ("+ to -", r"(?<!\+)\+(?![+:])", "-"),
+    ("- to +", r"(?<!-)-(?![-:>])", "+"),
+    ("& to |", r"(?<![&~])&(?![&])", "|"),
+    ("| to &", r"(?<![|~])\|(?![|])", "&"),
+    ("&& to ||", r"&&", "||"),
+    ("|| to &&", r"\|\|", "&&"),
+]
+OTHER = [
+    ("~ removed", r"~(?![&|^])", ""),
+    ("! removed", r"!(?!=)", ""),
+    ("1'b1 to 1'b0", r"(?<!\w)1'b1(?!\w)", "1'b0"),
+    ("1'b0 to 1'b1", r"(?<!\w)1'b0(?!\w)", "1'b1"),
+]
+
+
+def in_range(code, pos):
+    """True inside a [msb:lsb] range or a replication count."""
+    depth, start = 0, None
+    for i in range(pos, -1, -1):
+        if code[i] == "]":
+            depth += 1
+        elif code[i] == "[":
+            if depth == 0:
+                start = i
+                break
+            depth -= 1
+    if start is None:
+        return False
+    end = code.find("]", pos)
+    body = code[start:end if end >= 0 else len(code)]
+    return re.search(r"(?<![+-]):", body) is not None
+
+
+def sites(code):
+    """Every (operator, start, end, replacement) right of the assignment."""
+    found = []
+    assign = ASSIGN.search(code)
+    lhs = assign.start() if assign and not re.match(r"\s*(if|end|case)\b", code) else 0
+    for name, pattern, new in BINARY:
+        for m in re.finditer(pattern, code):
+            before = code[:m.start()].rstrip()
+            if before and OPERAND.match(before[-1]) and not in_range(code, m.start()):
+                found.append((name, m.start(), m.end(), new))
+    for name, pattern, new in OTHER:
+        for m in re.finditer(pattern, code):
+            found.append((name, m.start(), m.end(), new))
+    for m in re.finditer(r"(\w)\[([^\[\]:]+)\]", code):
+        found.append(("index + 1", m.start(2), m.end(2), m.group(2) + " + 1"))
+    m = re.search(r"\bif\s*\(", code)
+    if m:
+        depth = 0
+        for i in range(m.end() - 1, len(code)):
+            depth += {"(": 1, ")": -1}.get(code[i], 0)
+            if depth == 0:
+                inner = code[m.end():i]
+                found.append(("if negated", m.end(), i, "!(" + inner + ")"))
+                break
+    counts = [m.span() for m in re.finditer(r"\{\s*\([^()]*\)\s*\{", code)]
+    return [site for site in found if site[1] >= lhs
+            and not any(a <= site[1] < b for a, b in counts)]
+
+
+sens_only = set()
+
+
+def candidates():
+    """Lines of every unit that carry a mutable operator, by class."""
+    pools = {"control": [], "data": []}
+    for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "ao_*.v"))):
+        name = os.path.basename(path)
+        if name in EXCLUDED:
+            continue
+        body, sens_depth, reset_depth = False, 0, 0
+        with open(path) as handle:
+            for number, line in enumerate(handle, 1):
+                code = line.split("//", 1)[0].rstrip()
+                if not body:
+                    body = code.strip() == ");"
+                    continue
+                if sens_depth:
+                    sens_only.add("rtl/%s:%d" % (name, number))
+                    for token in re.findall(r"\b(?:begin|end)\b", code):
+                        sens_depth += 1 if token == "begin" else -1
+                        if not sens_depth:
+                            break
+                elif SENS_BLOCKS.search(code):
+                    sens_only.add("rtl/%s:%d" % (name, number))
+                    sens_depth = 1
+                if reset_depth:
+                    for token in re.findall(r"\b(?:begin|end)\b", code):
+                        reset_depth += 1 if token == "begin" else -1
+                        if not reset_depth:
+                            break
+                    continue
+                if re.search(r"\bif\s*\(\s*!\s*rst_n\s*\)", code):
+                    reset_depth = 1 if re.search(r"\bbegin\b", code) else 0
+                    continue
+                if not code.strip() or SKIP.match(code) or "unused" in code \
+                        or re.search(r"\bbegin\s*:", code):
+                    continue
+                if re.match(r"\s*(wire|reg)\b", code) and "=" not in code:
+                    continue
+                if sites(code):
+                    kind = "control" if CONTROL.search(code) else "data"
+                    pools[kind].append("rtl/%s:%d" % (name, number))
+    return pools
+
+
+def random_source(seed):
+    path = os.path.join(ROOT, "build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    block, data = seed.encode(), bytearray()
+    while len(data) < 1 << 20:
+        block = hashlib.sha256(block).digest()
+        data += block
+    with open(path, "wb") as handle:
+        handle.write(data)
+    return path
+
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+def read_rows():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [l.rstrip("\n") for l in handle if l.strip() and not l.startswith("#")]
+    return [dict(zip(COLUMNS, l.split("\t"))) for l in lines[1:]]
+
+
+def write_rows(rows):
+    with open(TABLE, "w") as handle:
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+def draw(args):
+    rows = [r for r in read_rows() if r["result"] not in ("no build", "line gone")]
+    taken = {"%s:%s" % (r["file"], r["line"]) for r in rows}
+    next_id = max([int(r["id"][1:]) for r in read_rows()] + [0]) + 1
+    source = random_source(args.seed)
+    for kind, pool in sorted(candidates().items()):
+        have = [r for r in rows if r["class"] == kind]
+        shuffled = subprocess.run(["shuf", "--random-source=" + source],
+                                  input="\n".join(pool) + "\n", text=True,
+                                  capture_output=True, check=True).stdout.split()
+        for site in shuffled:
+            if len(have) >= PER_CLASS:
+                break
+            path, number = site.rsplit(":", 1)
+            if site in taken or sum(r["file"] == path for r in have) >= PER_FILE:
+                continue
+            with open(os.path.join(ROOT, path)) as handle:
+                line = handle.readlines()[int(number) - 1].rstrip("\n")
+            code = line.split("//", 1)[0].rstrip()
+            pick = random.Random(site)
+            operator = pick.choice(sorted({s[0] for s in sites(code)}))
+            _, start, end, new = pick.choice([s for s in sites(code) if s[0] == operator])
+            unit = os.path.basename(path)[:-2]
+            row = {"id": "M%02d" % next_id, "unit": unit, "file": path,
+                   "line": number, "class": kind, "operator": operator,
+                   "old": code.strip(), "new": (code[:start] + new + code[end:]).strip(),
+                   "test": "top_sens" if site in sens_only
+                   else UNIT_TESTS.get(unit, DEFAULT_TEST), "result": "not run"}
+            rows.append(row)
+            have.append(row)
+            taken.add(site)
+            next_id += 1
+    rows.sort(key=lambda r: r["id"])
+    write_rows(rows)
+    print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
+    return 0
+
+
+# -----------------------------------------------------------------------------
+# Copies and runs
+# -----------------------------------------------------------------------------
+def make_copy(row, build):
+    copy = os.path.join(build, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder),
+                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+    os.makedirs(os.path.join(copy, "logs"))
+    os.symlink(os.path.join(build, "cases"), os.path.join(copy, "cases"))
+    if row is None or row["id"] == "clean":
+        return copy, "clean"
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+        moved = [i for i, l in enumerate(lines) if l.split("//", 1)[0].strip() == row["old"]]
+        if len(moved) != 1:
+            return copy, "line gone"
+        index = moved[0]
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    files = "sens.f" if row["test"] == "top_sens" else "recon.f"
+    lint = subprocess.run("slang --quiet -Irtl/include -f rtl/%s --top ao_%s"
+                          % (files, files[:-2]), shell=True, cwd=copy,
+                          capture_output=True, text=True)
+    return copy, "ok" if lint.returncode == 0 else "no build"
+
+
+def simulate(test, copy):
+    """Runs one suite test in a copy: pass, fail, no build or timeout."""
+    log = os.path.join(copy, "logs", test["name"] + ".log")
+    # A mutant can flood the log, so only its tail is kept
+    command = "set -o pipefail; (%s) 2>&1 | tail -c %d" % (
+        run_tests.command(test, copy), LOG_TAIL)
+    try:
+        with open(log, "w") as handle:
+            process = subprocess.Popen(["bash", "-c", command], cwd=copy, stdout=handle,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                process.wait(timeout=RUN_TIMEOUT_S)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                raise
+        with open(log, errors="replace") as handle:
+            text = handle.read()
+        summary = re.findall(r"(\d+) passed, (\d+) failed", text)
+        passed = (process.returncode == 0 and "TEST FAILED" not in text
+                  and ("TEST PASSED" in text
+                       or (summary and all(int(f) == 0 and int(p) > 0
+                                           for p, f in summary))))
+        started = re.search(r"^(\d+ cycles|tb_\w+: )", text, re.M)
+        outcome = "pass" if passed else "fail" if started else "no build"
+    except subprocess.TimeoutExpired:
+        text, outcome = "", "timeout"
+        with open(log, "a") as handle:
+            handle.write("time-out after %d s\n" % RUN_TIMEOUT_S)
+    cycles = re.search(r"^(\d+) cycles$", text, re.M)
+    return outcome, int(cycles.group(1)) if cycles else 0
+
+
+def run(args):
+    rows = read_rows()
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only.split(",")]
+    suite = {t["name"]: t for t in run_tests.parse_suite(os.path.join(ROOT, args.suite))}
+    build = os.path.join(ROOT, args.build)
+    os.makedirs(build, exist_ok=True)
+
+    def tests_of(row):
+        return [dict(suite[n]) for n in sorted(suite) if re.fullmatch(
+            row["test"].replace("*", ".*"), n)]
+
+    # cases and clean runs
+    needed = {}
+    for row in rows:
+        for test in tests_of(row):
+            needed[test["name"]] = test
+    for case in sorted({t["case"] for t in needed.values() if t["kind"] == "case"}):
+        run_tests.generate_case(case, build)
+    clean, _ = make_copy({"id": "clean"}, build)
+    limits, broken = {}, []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for name, (outcome, cycles) in zip(needed, pool.map(
+                lambda t: simulate(t, clean), needed.values())):
+            limits[name] = WATCHDOG_FACTOR * cycles
+            if outcome != "pass":
+                broken.append(name)
+                print("FAIL clean %s: %s" % (name, outcome))
+
+    # mutants
+    def one(row):
+        if not tests_of(row):
+            return row, "no test"
+        copy, state = make_copy(row, build)
+        if state != "ok":
+            return row, state
+        outcomes = []
+        for test in tests_of(row):
+            if limits.get(test["name"]):
+                test["plusargs"] = ",".join(
+                    p for p in (test.get("plusargs", ""),
+                                "+max_cycles=%d" % limits[test["name"]]) if p)
+            outcomes.append(simulate(test, copy)[0])
+            if outcomes[-1] == "fail":
+                break
+        for verdict, label in (("fail", "killed"), ("no build", "no build"),
+                               ("timeout", "timeout")):
+            if verdict in outcomes:
+                return row, label
+        return row, "survived"
+
+    waived = set(args.waive.split(",")) if args.waive else set()
+    bad = list(broken)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, result in pool.map(one, rows):
+            row["result"] = result
+            note = " (waived)" if result == "survived" and row["id"] in waived else ""
+            print("%-4s %-14s %-8s %-14s %s%s" % (row["id"], row["unit"], row["class"],
+                                                 row["operator"], result, note))
+            if result not in ("killed", "no build", "line gone") and not note:
+                bad.append(row["id"])
+    if not args.only:
+        write_rows(rows)
+    else:
+        done = {r["id"]: r for r in rows}
+        write_rows([done.get(r["id"], r) for r in read_rows()])
+    if len(waived) > 2:
+        bad.append("more than two waivers")
+    print("%d killed of %d, not passed: %s" % (
+        sum(r["result"] == "killed" for r in rows), len(rows), " ".join(bad) or "none"))
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    p = sub.add_parser("draw")
+    p.add_argument("--seed", default="anchoveta-osem mutants")
+    p = sub.add_parser("run")
+    p.add_argument("--suite", default="dv/tests/suite.txt")
+    p.add_argument("--build", default="build/mutants")
+    p.add_argument("--jobs", type=int, default=8)
+    p.add_argument("--only", default="")
+    p.add_argument("--waive", default="")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
