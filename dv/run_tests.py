@@ -51,6 +51,24 @@ def generate_case(name, build):
     return out
 
 
+def ratio_log(test, build):
+    return os.path.join(build, "cases", test["case"],
+                        "ratio_%s.txt" % test["name"])
+
+
+def ratio_check(test, build):
+    # The sens build has no ratio unit, so its cases carry no expected file
+    expected = os.path.join(build, "cases", test["case"], "ratio_expected.txt")
+    if not os.path.exists(expected):
+        return True, ""
+    env = dict(os.environ, PYTHONPATH=os.path.join(ROOT, "dv", "model"))
+    result = subprocess.run(
+        [sys.executable, "-m", "ao_model.ratio_check", expected,
+         ratio_log(test, build)],
+        cwd=ROOT, env=env, capture_output=True, text=True, timeout=TIMEOUT_S)
+    return result.returncode == 0, result.stdout + result.stderr
+
+
 def command(test, build):
     template = os.environ.get("SIM_TEMPLATE")
     if not template:
@@ -63,6 +81,7 @@ def command(test, build):
         top = "tb_top"
         case_dir = os.path.join(build, "cases", test["case"])
         plusargs.append("+case=" + os.path.join(case_dir, "script.txt"))
+        plusargs.append("+ratio_log=" + ratio_log(test, build))
     else:
         files = test["files"].split(",")
         top = test["top"]
@@ -95,6 +114,9 @@ def run(test, build):
                   and ("TEST PASSED" in text
                        or (summary and all(int(f) == 0 and int(p) > 0
                                            for p, f in summary))))
+        if passed and test["kind"] == "case":
+            passed, report = ratio_check(test, build)
+            text += report
     except subprocess.TimeoutExpired:
         text, passed = "time-out after %d s\n" % TIMEOUT_S, False
     except RuntimeError as error:

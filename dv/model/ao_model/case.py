@@ -15,6 +15,7 @@ from . import words as wd
 from .projector import Projector
 
 STATE_CODE = {"IDLE": 0, "RUN": 1, "DRAIN": 2, "SWEEP": 3, "CLEAR": 4}
+RATIO_EXPECTED = "ratio_expected.txt"
 
 
 class CaseError(Exception):
@@ -43,6 +44,8 @@ class Session:
                             event_words=0, accepted=0, sweeps=0)
         self.outputs_written = 0
         self.accepted_log = []
+        self.ratio_segments = []
+        self.unsettled = False
 
     # -------------------------------------------------------------------------
     # Files and lines
@@ -64,9 +67,24 @@ class Session:
     # -------------------------------------------------------------------------
     # Registers
     # -------------------------------------------------------------------------
-    def reset(self, cycles=10):
+    def reset(self, cycles=10, delay=None, drop=False, partial=None):
+        """Foreground reset, or a scheduled one when delay is given.
+
+        A reset cuts the ratio record into segments. A segment cut while
+        events may be in flight only has to contain what the design took.
+        """
+        if partial is None:
+            partial = self.unsettled
+        if self.ratio_segments:
+            self.ratio_segments[-1][0] = "partial" if partial else "exact"
+        self.ratio_segments.append(["exact", []])
+        self.unsettled = False
         self.model.reset()
-        self.emit("reset", cycles)
+        tokens = ["reset", cycles] if delay is None else \
+            ["reset_at", cycles, delay]
+        if drop:
+            tokens.append("drop")
+        self.emit(*tokens)
 
     def wr(self, addr, data):
         response = self.model.write_reg(addr, data)
@@ -173,6 +191,7 @@ class Session:
     def stop(self):
         self.wr(tm.CTRL, 0)
         self.model.stop()
+        self.unsettled = False
         self.emit("wait_state", STATE_CODE["IDLE"])
 
     def flush(self):
@@ -193,11 +212,19 @@ class Session:
     def stream(self, words, wait=True):
         """Feed words to the model, then queue expected output and words."""
         results = []
+        projector = None if self.sens else Projector(self.model)
         for word in words:
+            image = self.model.image
             result = self.model.take(word)
             results.append(result)
             if result == "event":
                 self.accepted_log.append((word, self.model.trace[-1]))
+                self.unsettled = True
+                if projector is not None:
+                    self.ratio_event(projector, image, word,
+                                     self.model.trace[-1])
+            elif result == "subset":
+                self.unsettled = False
         self.summary["event_words"] += len(words)
         self.summary["accepted"] += results.count("event")
         while self.outputs_written < len(self.model.outputs):
@@ -219,8 +246,35 @@ class Session:
     def wait_out(self):
         self.emit("wait_out")
 
+    # -------------------------------------------------------------------------
+    # Ratio record: every event the ratio unit must see, and its float64 sum
+    # -------------------------------------------------------------------------
+    def ratio_event(self, projector, image, word, info):
+        if info is None or not self.ratio_segments:
+            return
+        indices, weights = projector.ray_of_word(word)
+        x = np.asarray(image, dtype=np.float64)[indices]
+        forward = float(np.dot(x, weights)) / 2.0 ** self.model.reg["IMG_FRAC"]
+        record = info["record"]
+        self.ratio_segments[-1][1].append(
+            (info["fsum"], record.mult, record.add, record.length,
+             self.model.reg["IMG_FRAC"], self.model.reg["FLOOR"], forward))
+
+    def write_ratio(self):
+        lines = []
+        for kind, entries in self.ratio_segments:
+            lines.append("segment %s" % kind)
+            for fsum, mult, add, length, img_frac, floor, forward in entries:
+                lines.append("%012x %06x %06x %05x %d %x %r"
+                             % (fsum, mult, add, length, img_frac, floor,
+                                forward))
+        with open(self.path(RATIO_EXPECTED), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+
     def end(self):
         self.emit("end")
+        if not self.sens:
+            self.write_ratio()
         with open(self.path("script.txt"), "w") as handle:
             handle.write("\n".join(self.lines) + "\n")
         with open(self.path("summary.json"), "w") as handle:
@@ -1179,3 +1233,9 @@ def generate(desc, outdir):
     session = Session(desc, outdir)
     BUILDERS[desc.get("kind", "smoke")](session, desc)
     return session
+
+
+# Control, dirty flag and reset builders live apart and register here
+from . import control_cases  # noqa: E402
+
+BUILDERS.update(control_cases.BUILDERS)

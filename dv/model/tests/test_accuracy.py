@@ -42,7 +42,8 @@ def check_script(tmp_path):
     commands = {"reset", "wr", "wr_err", "rd", "rd_err", "mem_wr", "mem_rd",
                 "mem_wr_err", "mem_rd_err", "events", "invsens", "expect",
                 "wait_events", "wait_out", "wait_state", "wait", "counter",
-                "irq", "end"}
+                "irq", "end", "reset_at", "bg_mem_wr", "bg_mem_rd",
+                "wait_bg"}
     lines = (tmp_path / "script.txt").read_text().splitlines()
     assert lines[0].startswith("# case") and lines[1].startswith("reset ")
     assert lines[-1] == "end"
@@ -51,8 +52,10 @@ def check_script(tmp_path):
         if not line:
             continue
         assert line[0] in commands
-        if line[0] in ("events", "invsens", "expect", "mem_wr", "mem_rd"):
-            data = (tmp_path / line[-1]).read_text().splitlines()
+        if line[0] in ("events", "invsens", "expect", "mem_wr", "mem_rd",
+                       "bg_mem_wr", "bg_mem_rd"):
+            name = line[2] if line[0].startswith("bg_") else line[-1]
+            data = (tmp_path / name).read_text().splitlines()
             assert data
             width = 32 if line[0] == "events" else 64
             for row in data:
