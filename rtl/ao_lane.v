@@ -86,7 +86,7 @@ module ao_lane #(
   // Step buffers cover the stepper latency and the push round trip, plus the
   // increment stages on the backward side, so a lane can issue every cycle.
   localparam integer FWD_DEPTH = 10;
-  localparam integer BWD_DEPTH = 13;
+  localparam integer BWD_DEPTH = 14;
 
   localparam [2:0] SLOT_FREE = 3'd0;
   localparam [2:0] SLOT_QUEUED = 3'd1;

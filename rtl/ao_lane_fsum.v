@@ -60,21 +60,24 @@ module ao_lane_fsum #(
   // -----------------------------------------------------------------------------
   // Return products
   // -----------------------------------------------------------------------------
-  reg [AO_PORTS-1:0] ret_valid_a;
-  reg [AO_PORTS*AO_TAG_W-1:0] ret_tag_a;
+  reg [SLOTS*AO_PORTS-1:0] ret_match_a;
   reg [AO_PORTS*FPROD_W-1:0] ret_prod_a;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ret_valid_a <= {AO_PORTS{1'b0}};
+      ret_match_a <= {(SLOTS * AO_PORTS) {1'b0}};
     end else begin
-      ret_valid_a <= ret_valid;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        for (port = 0; port < AO_PORTS; port = port + 1) begin
+          ret_match_a[slot*AO_PORTS+port] <= ret_valid[port] &&
+              (ret_entry[port*RET_W+AO_WEIGHT_W+:AO_TAG_W] == slot[AO_TAG_W-1:0]);
+        end
+      end
     end
   end
 
   always @(posedge clk) begin
     for (port = 0; port < AO_PORTS; port = port + 1) begin
-      ret_tag_a[port*AO_TAG_W+:AO_TAG_W] <= ret_entry[port*RET_W+AO_WEIGHT_W+:AO_TAG_W];
       ret_prod_a[port*FPROD_W+:FPROD_W] <=
           ret_entry[port*RET_W+AO_WEIGHT_W+AO_TAG_W+:AO_VOXEL_W] *
           ret_entry[port*RET_W+:AO_WEIGHT_W];
@@ -84,43 +87,69 @@ module ao_lane_fsum #(
   // -----------------------------------------------------------------------------
   // Per-slot partial sums and totals
   // -----------------------------------------------------------------------------
+  // The running sum is kept in two halves. The carry out of the low half is
+  // registered and added into the high half one cycle later, so a slot stays
+  // pending for that cycle after its last partial sum.
+  localparam integer LOW_W = AO_FSUM_W / 2;
+  localparam integer HIGH_W = AO_FSUM_W - LOW_W;
+
   reg [SLOTS-1:0] part_hit_b;
+  reg [SLOTS-1:0] part_hit_c;
   reg [SLOTS*PART_W-1:0] part_b;
   reg [SLOTS*PART_W-1:0] part_sum;
   reg [SLOTS-1:0] part_hit;
   reg [SLOTS-1:0] pending;
-  reg [AO_FSUM_W-1:0] fsum[0:SLOTS-1];
+  reg [LOW_W-1:0] fsum_low[0:SLOTS-1];
+  reg [HIGH_W-1:0] fsum_high[0:SLOTS-1];
+  reg [SLOTS-1:0] fsum_carry;
+  reg [AO_FSUM_W-1:0] part_wide[0:SLOTS-1];
+  reg [LOW_W:0] low_sum[0:SLOTS-1];
 
   always @(*) begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       part_sum[slot*PART_W+:PART_W] = {PART_W{1'b0}};
-      part_hit[slot] = 1'b0;
+      part_hit[slot] = |ret_match_a[slot*AO_PORTS+:AO_PORTS];
       for (port = 0; port < AO_PORTS; port = port + 1) begin
-        if (ret_valid_a[port] && (ret_tag_a[port*AO_TAG_W+:AO_TAG_W] == slot[AO_TAG_W-1:0])) begin
+        if (ret_match_a[slot*AO_PORTS+port]) begin
           part_sum[slot*PART_W+:PART_W] = part_sum[slot*PART_W+:PART_W] +
               {2'b00, ret_prod_a[port*FPROD_W+:FPROD_W]};
-          part_hit[slot] = 1'b1;
         end
       end
-      pending[slot] = part_hit[slot] || part_hit_b[slot];
+      pending[slot] = part_hit[slot] || part_hit_b[slot] || part_hit_c[slot];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       part_hit_b <= {SLOTS{1'b0}};
+      part_hit_c <= {SLOTS{1'b0}};
     end else begin
       part_hit_b <= part_hit;
+      part_hit_c <= part_hit_b;
     end
   end
 
+  // Accumulate in halves
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      part_wide[slot] = {{(AO_FSUM_W - PART_W) {1'b0}}, part_b[slot*PART_W+:PART_W]};
+      low_sum[slot]   = {1'b0, fsum_low[slot]} + {1'b0, part_wide[slot][LOW_W-1:0]};
+    end
+  end
+
+  // part_b is zero in a slot without a hit, so both halves add every cycle.
   always @(posedge clk) begin
     part_b <= part_sum;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (fsum_clear && (fsum_clear_tag == slot[AO_TAG_W-1:0])) begin
-        fsum[slot] <= {AO_FSUM_W{1'b0}};
-      end else if (part_hit_b[slot]) begin
-        fsum[slot] <= fsum[slot] + {{(AO_FSUM_W - PART_W) {1'b0}}, part_b[slot*PART_W+:PART_W]};
+        fsum_low[slot]   <= {LOW_W{1'b0}};
+        fsum_high[slot]  <= {HIGH_W{1'b0}};
+        fsum_carry[slot] <= 1'b0;
+      end else begin
+        fsum_low[slot] <= low_sum[slot][LOW_W-1:0];
+        fsum_high[slot]  <= fsum_high[slot] + part_wide[slot][AO_FSUM_W-1:LOW_W] +
+            {{(HIGH_W - 1) {1'b0}}, fsum_carry[slot]};
+        fsum_carry[slot] <= low_sum[slot][LOW_W];
       end
     end
   end
@@ -201,8 +230,8 @@ module ao_lane_fsum #(
 
   always @(posedge clk) begin
     if (offer_load) begin
-      offer_tag   <= pick;
-      offer_entry <= {fsum_factors[pick*FACTOR_W+:FACTOR_W], fsum[pick], pick};
+      offer_tag <= pick;
+      offer_entry <= {fsum_factors[pick*FACTOR_W+:FACTOR_W], fsum_high[pick], fsum_low[pick], pick};
     end
   end
 

@@ -62,50 +62,88 @@ module ao_lane_inc #(
   // -----------------------------------------------------------------------------
   localparam integer CORNERS = AO_PORTS;
   localparam integer ENTRY_W = BANK_AW + AO_ACC_W;
-  localparam integer MANT_LO_W = 13;
-  localparam integer MANT_HI_W = AO_MANT_W - MANT_LO_W;
+  localparam integer MANT_PART_W = 8;
+  localparam integer MANT_TOP_W = AO_MANT_W - 2 * MANT_PART_W;
+  localparam integer PART_W = AO_WEIGHT_W + MANT_PART_W;
+  localparam integer TOP_W = AO_WEIGHT_W + MANT_TOP_W;
   localparam integer INC_W = 50;
   localparam [AO_SHIFT_W-1:0] SHIFT_ZERO = 6'd50;
   localparam [AO_ACC_W-1:0] INC_MAX = {AO_ACC_W{1'b1}};
 
-  integer                                        corner;
+  integer                            corner;
+
+  // -----------------------------------------------------------------------------
+  // Increment stage 0: step and event scale
+  // -----------------------------------------------------------------------------
+  // The scale is read from the slot by the step's tag, and that read fans out
+  // to every partial product, so it is registered before the multiply.
+  reg                                valid_b0;
+  reg     [            AO_TAG_W-1:0] tag_b0;
+  reg                                last_b0;
+  reg     [            AO_PORTS-1:0] mask_b0;
+  reg     [     AO_PORTS*BANK_W-1:0] bank_b0;
+  reg     [    AO_PORTS*BANK_AW-1:0] addr_b0;
+  reg     [AO_PORTS*AO_WEIGHT_W-1:0] weight_b0;
+  reg     [           AO_MANT_W-1:0] mant_b0;
+  reg     [          AO_SHIFT_W-1:0] shift_b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_b0 <= 1'b0;
+    end else begin
+      valid_b0 <= inc_in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_b0    <= inc_in_tag;
+    last_b0   <= inc_in_last;
+    mask_b0   <= inc_in_mask;
+    bank_b0   <= inc_in_bank;
+    addr_b0   <= inc_in_addr;
+    weight_b0 <= inc_in_weight;
+    mant_b0   <= inc_mant;
+    shift_b0  <= inc_shift;
+  end
 
   // -----------------------------------------------------------------------------
   // Increment stage 1: partial products of W x M
   // -----------------------------------------------------------------------------
-  reg                                            valid_b1;
-  reg     [                        AO_TAG_W-1:0] tag_b1;
-  reg                                            last_b1;
-  reg     [                        AO_PORTS-1:0] mask_b1;
-  reg     [                 AO_PORTS*BANK_W-1:0] bank_b1;
-  reg     [                AO_PORTS*BANK_AW-1:0] addr_b1;
-  reg     [AO_PORTS*(AO_WEIGHT_W+MANT_LO_W)-1:0] prod_lo_b1;
-  reg     [AO_PORTS*(AO_WEIGHT_W+MANT_HI_W)-1:0] prod_hi_b1;
-  reg     [                      AO_SHIFT_W-1:0] shift_b1;
-  reg                                            zero_b1;
-
+  reg                        valid_b1;
+  reg [        AO_TAG_W-1:0] tag_b1;
+  reg                        last_b1;
+  reg [        AO_PORTS-1:0] mask_b1;
+  reg [ AO_PORTS*BANK_W-1:0] bank_b1;
+  reg [AO_PORTS*BANK_AW-1:0] addr_b1;
+  reg [ AO_PORTS*PART_W-1:0] prod_lo_b1;
+  reg [ AO_PORTS*PART_W-1:0] prod_mid_b1;
+  reg [  AO_PORTS*TOP_W-1:0] prod_hi_b1;
+  reg [      AO_SHIFT_W-1:0] shift_b1;
+  reg                        zero_b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b1 <= 1'b0;
     end else begin
-      valid_b1 <= inc_in_valid;
+      valid_b1 <= valid_b0;
     end
   end
 
   always @(posedge clk) begin
-    tag_b1   <= inc_in_tag;
-    last_b1  <= inc_in_last;
-    mask_b1  <= inc_in_mask;
-    bank_b1  <= inc_in_bank;
-    addr_b1  <= inc_in_addr;
-    shift_b1 <= inc_shift;
-    zero_b1  <= (inc_shift >= SHIFT_ZERO);
+    tag_b1   <= tag_b0;
+    last_b1  <= last_b0;
+    mask_b1  <= mask_b0;
+    bank_b1  <= bank_b0;
+    addr_b1  <= addr_b0;
+    shift_b1 <= shift_b0;
+    zero_b1  <= (shift_b0 >= SHIFT_ZERO);
     for (corner = 0; corner < CORNERS; corner = corner + 1) begin
-      prod_lo_b1[corner*(AO_WEIGHT_W+MANT_LO_W)+:(AO_WEIGHT_W+MANT_LO_W)] <=
-          inc_in_weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * inc_mant[0+:MANT_LO_W];
-      prod_hi_b1[corner*(AO_WEIGHT_W+MANT_HI_W)+:(AO_WEIGHT_W+MANT_HI_W)] <=
-          inc_in_weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * inc_mant[MANT_LO_W+:MANT_HI_W];
+      prod_lo_b1[corner*PART_W+:PART_W] <=
+          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * mant_b0[0+:MANT_PART_W];
+      prod_mid_b1[corner*PART_W+:PART_W] <=
+          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * mant_b0[MANT_PART_W+:MANT_PART_W];
+      prod_hi_b1[corner*TOP_W+:TOP_W] <=
+          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * mant_b0[2*MANT_PART_W+:MANT_TOP_W];
     end
   end
 
@@ -144,9 +182,10 @@ module ao_lane_inc #(
     zero_b2  <= zero_b1;
     for (corner = 0; corner < CORNERS; corner = corner + 1) begin
       sum_b2[corner*INC_W+:INC_W] <=
-          {{(INC_W - AO_WEIGHT_W - MANT_LO_W) {1'b0}},
-           prod_lo_b1[corner*(AO_WEIGHT_W+MANT_LO_W)+:(AO_WEIGHT_W+MANT_LO_W)]} +
-          {prod_hi_b1[corner*(AO_WEIGHT_W+MANT_HI_W)+:(AO_WEIGHT_W+MANT_HI_W)], {MANT_LO_W{1'b0}}} +
+          {{(INC_W - PART_W) {1'b0}}, prod_lo_b1[corner*PART_W+:PART_W]} +
+          {{(INC_W - PART_W - MANT_PART_W) {1'b0}}, prod_mid_b1[corner*PART_W+:PART_W],
+           {MANT_PART_W{1'b0}}} +
+          {prod_hi_b1[corner*TOP_W+:TOP_W], {(2 * MANT_PART_W) {1'b0}}} +
           round_bias;
     end
   end

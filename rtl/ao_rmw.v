@@ -120,7 +120,10 @@ module ao_rmw #(
 
   wire [ACC_W:0] rmw_sum = {1'b0, rmw_base} + {1'b0, rmw_inc_add};
   wire [ACC_W-1:0] rmw_result = rmw_sum[ACC_W] ? ACC_MAX : rmw_sum[ACC_W-1:0];
-  wire rmw_reach_max = (rmw_base != ACC_MAX) & (rmw_result == ACC_MAX);
+  // The result is the maximum exactly when base + inc + 1 carries out. That
+  // carry is taken instead of comparing the result, which comes later.
+  wire [ACC_W:0] rmw_sum_next = {1'b0, rmw_base} + {1'b0, rmw_inc_add} + {{ACC_W{1'b0}}, 1'b1};
+  wire rmw_reach_max = (rmw_base != ACC_MAX) & rmw_sum_next[ACC_W];
 
   // ---------------------------------------------------------------------------
   // Write-back and history

@@ -69,7 +69,7 @@ module ao_sweep #(
   localparam integer ADDR_WIDE = 32;
   localparam [BANK_AW-1:0] LAST_BEAT = BEATS[BANK_AW-1:0] - 1'b1;
 
-  localparam integer UPDATE_LATENCY = 8;
+  localparam integer UPDATE_LATENCY = 9;
   localparam integer SENS_LATENCY = 3 + AO_FNORM_LATENCY + AO_RECIP_LATENCY + AO_FMUL_LATENCY;
   localparam integer CORE_LATENCY = (SENS != 0) ? SENS_LATENCY : UPDATE_LATENCY;
   localparam integer PIPE_LATENCY = RAM_LATENCY + CORE_LATENCY;
