@@ -3,6 +3,7 @@
 # =============================================================================
 include tools/tools.mk
 include tools/synth.mk
+include dv/perf/perf.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)

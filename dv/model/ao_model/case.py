@@ -1239,3 +1239,7 @@ def generate(desc, outdir):
 from . import control_cases  # noqa: E402
 
 BUILDERS.update(control_cases.BUILDERS)
+
+from . import throughput_case  # noqa: E402
+
+BUILDERS.update(throughput_case.BUILDERS)

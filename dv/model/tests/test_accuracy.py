@@ -76,6 +76,10 @@ def test_case(tmp_path, path):
     """Every case is written, keeps the script contract and its targets."""
     desc = json.loads(path.read_text())
     assert desc["name"] == path.stem
+    if "reduced" in desc:
+        # the full-size case is written at its reduced size with few events
+        desc.update(desc.pop("reduced"))
+        desc["events"] = 500
     summary = generate(desc, str(tmp_path)).summary
     check_script(tmp_path)
     if "forward_worst_relative" in summary:
