@@ -4,6 +4,7 @@
 include tools/tools.mk
 include tools/synth.mk
 include dv/perf/perf.mk
+include dv/formal/formal.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)

@@ -1,0 +1,35 @@
+# =============================================================================
+# formal.mk : formal proofs of the small configuration
+# =============================================================================
+FORMAL_SBY   ?= sby
+FORMAL_BUILD := build/formal
+
+FORMAL_PROOFS        := arbiter rmw control
+FORMAL_TASKS_arbiter := iter1 iter2 wide_iter1 wide_iter2 cover_iter1 cover_iter2 cover_wide
+FORMAL_TASKS_rmw     := lat1 lat2 cover_lat1 cover_lat2
+FORMAL_TASKS_control := drain cover
+
+FORMAL_RUNS := $(foreach p,$(FORMAL_PROOFS),$(addprefix formal-$(p)-,$(FORMAL_TASKS_$(p))))
+
+.PHONY: formal $(FORMAL_RUNS)
+
+# -----------------------------------------------------------------------------
+# Every task must pass
+# -----------------------------------------------------------------------------
+# A task passes only on the solver's own pass status, so a failed, unknown,
+# timed-out or broken task stops the target. TMPDIR is set to /tmp because ABC
+# can hang when the path is long.
+formal: $(FORMAL_RUNS)
+
+$(FORMAL_RUNS): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@proof=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	log=$(FORMAL_BUILD)/$${proof}_$${task}.log; \
+	if TMPDIR=/tmp $(FORMAL_SBY) -f -d $(FORMAL_BUILD)/$${proof}_$${task} \
+	    dv/formal/$${proof}/ao_$${proof}.sby $${task} > $$log 2>&1; then \
+	  echo "formal $${proof} $${task}: PASS"; \
+	else \
+	  echo "formal $${proof} $${task}: FAIL (see $$log)"; \
+	  grep -E 'DONE|failed assertion|unreached|ERROR' $$log | tail -n 5; \
+	  exit 1; \
+	fi
