@@ -33,6 +33,19 @@ module ao_control_checker #(
 
   wire all_idle = (&lan_idle) && arb_idle && rat_idle && rmw_idle;
 
+  // Cycles in a row with every unit idle, as the drain counts them
+  reg [2:0] idle_run_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_run_q <= 3'd0;
+    end else if (!all_idle) begin
+      idle_run_q <= 3'd0;
+    end else if (idle_run_q != 3'd7) begin
+      idle_run_q <= idle_run_q + 3'd1;
+    end
+  end
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -49,6 +62,11 @@ module ao_control_checker #(
       ctl_sweep_start |-> ($past(ctl_state) == STATE_DRAIN && $past(all_idle))
       || ($past(ctl_state) == STATE_IDLE && $past(reg_clear_pending) && !$past(hm_burst_open)))
   else $error("sweep started without a drain or a clear command");
+
+  a_sweep_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_sweep_start && $past(ctl_state) == STATE_DRAIN |-> $past(idle_run_q) >= 3'd4)
+  else $error("sweep started before the units settled idle");
 
   a_sweep_start_state :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,8 +97,8 @@ module ao_control_checker #(
   // ===========================================================================
   a_dispatch_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|ctl_rec_valid) |-> ctl_state == STATE_RUN || ctl_state == STATE_DRAIN)
-  else $error("record dispatched outside RUN or DRAIN");
+      (|ctl_rec_valid) |-> ctl_state == STATE_RUN)
+  else $error("record dispatched outside RUN");
 
   a_dispatch_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctl_rec_valid))
