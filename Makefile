@@ -5,6 +5,7 @@ include tools/tools.mk
 include tools/synth.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)

@@ -1,0 +1,325 @@
+.. ============================================================================
+.. test_plan.rst : verification plan, tests, proofs and cover points
+.. ============================================================================
+
+=============================
+Anchoveta-OSEM Test Plan
+=============================
+
+1 Approach
+==========
+
+The kernel is verified against the transaction-level model, which is written
+from the interface specification. The model writes a script, stimulus files
+and expected results for every top-level case, and the top-level testbench
+replays them through the ports of ``ao_recon`` or ``ao_sens`` (Anchoveta-OSEM
+Top Testbench, section 1). Expected values never come from the design.
+
+Three further means close the gaps that directed cases leave:
+
+* Bound checkers hold the handshake, FIFO and invariant rules of every unit
+  and of the ports, and are compiled into every simulation.
+* The bank arbiter and the accumulator read-modify-write have testbenches of
+  their own, because their worst cases are hard to reach from the ports.
+* SymbiYosys proves the matching, the arbiter wait bound and the accumulator
+  sum at the formal size.
+
+Line, branch and functional coverage are measured in Verilator over the whole
+suite, as given in section 6.
+
+2 Tests
+=======
+
+The suite is the list in ``dv/tests/suite.txt``, run by ``make test`` in the
+simulator and by ``make coverage`` in Verilator. Every top-level case runs at
+the pnr size with four lanes, random valid gaps on the inputs and random
+ready stalls on the outputs, unless the table says otherwise.
+
+.. table:: Suite
+
+   ========================== ===========================================================
+   Test                       Stimulus and checks
+   ========================== ===========================================================
+   top_smoke_1lane            one subset through a single lane, image and counters
+   top_smoke_4lane            one subset over four lanes, marker behind a continuous
+                              stream with every lane busy
+   top_shuffle_4lane          one event set in two orders over a hot region, equal
+                              accumulator, image and counters
+   top_saturate               hot region that saturates the accumulator, in two orders,
+                              ACC_SATURATED and UPDATE_SATURATIONS
+   top_corners                LORs at 45 degrees on each axis pair, tangent to or missing
+                              the FOV, TOF centers outside the FOV
+   top_rejects                every reject class at 5 %, sequence gap, stale run with
+                              resync, time mark, RESYNC command
+   top_rejects_robust         faulted stream against its clean copy, image bit-identical
+                              and every counter equal to the number injected
+   top_markers                two subsets, empty and gated subsets, back-to-back markers,
+                              wrong subset index, register and burst errors in IDLE and
+                              RUN, recovery
+   top_framing                early tlast, missing tlast, flush, correct frame, pass-through
+                              sweep with early tlast
+   top_reset_midstream        reset with work in flight, reset values, banks keep their
+                              contents, fresh configuration and a full subset
+   top_control_modes          RUN and CLEAR_ACC against open bursts, bursts and idle
+                              writes in CLEAR, DRAIN and SWEEP, RUN cleared in DRAIN and
+                              in SWEEP, RUN and CLEAR_ACC in one write
+   top_dirty_flag             zero accumulator bytes, events with mult zero and LORs with
+                              no used corner, pass-through, ACC_DIRTY set and cleared
+   top_resets                 reset in RUN, DRAIN and SWEEP and with a host write burst
+                              open, first access after each reset
+   top_sens                   sens build, random LORs and the inverse sweep
+   top_smoke_4lane_xinit      top_smoke_4lane from a random start state, seed 3
+   top_markers_xinit          top_markers from a random start state, seed 4
+   unit_arbiter_pnr_it2       arbiter at 4 lanes and 16 banks, two iterations, random
+                              pushes, matching and wait bound
+   unit_arbiter_pnr_it1       the same with one iteration
+   unit_arbiter_formal_it2    arbiter at 2 lanes and 4 banks, two iterations
+   unit_arbiter_formal_it1    the same with one iteration
+   unit_rmw_lat1              read-modify-write, RAM latency 1, same-word bursts at every
+                              distance, saturation, direct port, reset
+   unit_rmw_lat2              the same with RAM latency 2
+   ========================== ===========================================================
+
+3 Feature Map
+=============
+
+Each feature and rule of the interface specification is listed below with
+the tests that check it, the cover points that show it was reached (section
+5) and the proofs that hold it (section 4). A section number refers to the
+Anchoveta-OSEM Interface Specification.
+
+.. table:: Features and their tests
+
+   ============================== ====== ============================== ===========================
+   Feature                        Sect.  Tests                          Cover points
+   ============================== ====== ============================== ===========================
+   ready and valid low in reset   3.1    every case (port checker)      cg_reset
+   and one cycle after
+   reset in RUN, DRAIN, SWEEP     3.1    top_reset_midstream,           cg_reset.cp_state,
+   and with a burst open                 top_resets                     cg_reset.cp_burst_open
+   banks and tables kept over     3.1    top_reset_midstream
+   reset
+   random start state             3.1    top_*_xinit
+   output stream framing and      3.2    every case with a sweep        cg_ports.cp_image_stall
+   stable payload under stall
+   CRC-8 and word fields          4      top_rejects, model tests       cg_counters.cp_reject_crc
+   sequence rules and resync      5.1    top_rejects,                   cp_words_lost, cp_resync,
+                                         top_rejects_robust             cp_reject_stale
+   reject classes and priority    5.2    top_rejects,                   cg_counters.cp_reject_*
+                                         top_rejects_robust
+   time marks and subset markers  5.3    top_rejects, top_markers       cp_time_mark,
+                                                                        cp_subset_marker
+   setup, dominant axis, FOV and  6.3    top_corners, top_smoke_*,      cp_empty_range
+   TOF clip                              model tests
+   steps, bilinear and TOF        6.4    top_smoke_*, top_corners,
+   weights                               top_shuffle_4lane
+   ratio, floor and clamp         6.5    top_smoke_*, top_dirty_flag    cp_ratio_clamp
+   accumulator saturation         6.6    top_saturate, unit_rmw_*       cp_acc_saturated,
+                                                                        cg_rmw.cp_saturation
+   same-voxel increments          6.6    top_shuffle_4lane,             cg_rmw.cp_distance,
+                                         top_saturate, unit_rmw_*       cg_rmw.cp_multiple_hits
+   update, zero sensitivity,      6.7    top_smoke_*, top_saturate      cp_update_saturated
+   update saturation
+   pass-through sweep             6.7    top_markers, top_dirty_flag    cp_sweep_mode.pass
+   control states and order       7.1    top_control_modes,             cg_control.cp_state,
+                                         top_markers                    cg_control.cp_transition
+   barrier, drain, RUN clear      7.2    top_smoke_4lane,               cp_marker_lanes_busy
+                                         top_control_modes
+   inverse sensitivity framing    7.3    top_framing                    cp_early_last,
+                                                                        cp_missing_last
+   flush                          7.4    top_framing                    cp_flush_done,
+                                                                        cp_flush_with_run
+   subset index check             7.5    top_markers                    cp_transition.drain_clear
+   CLEAR_ACC and RUN together     7.6    top_control_modes              cp_clear_with_run
+   commands against open bursts   7.6    top_control_modes              cp_burst_open
+   AXI4 read after write          7.6    every case (image read back)
+   increments in any order        7.6    top_shuffle_4lane,
+                                         top_saturate
+   register map, SLVERR, idle     8.1    top_markers,                   cg_ports.cp_axil_*_error
+   writes, limits, reset values          top_reset_midstream
+   irq and sticky bits            8.1    top_markers, top_framing       cg_sticky, cp_irq
+   AXI4 windows, errors, SLVERR   8.2    top_markers,                   cg_ports.cp_axi_*
+   bursts in RUN                         top_control_modes
+   counters and their latency     8.3    every case
+   sens build                     9      top_sens
+   matching and wait bound        (1)    unit_arbiter_*                 cg_lanes.cp_*_grants
+   ============================== ====== ============================== ===========================
+
+(1) Anchoveta-OSEM Microarchitecture, section 4.4.
+
+4 Formal Proofs
+===============
+
+The proofs below run in SymbiYosys with the ``abc pdr`` engine, so each is
+unbounded. Each property is also written as a concurrent assertion in the
+unit's bound checker and runs in every simulation. Cover tasks with the
+``smtbmc`` engine show that the constraints leave the interesting cases
+reachable.
+
+.. table:: Proofs
+
+   ================= ======================================== ========================================
+   Proof             Property                                 Sizes
+   ================= ======================================== ========================================
+   arbiter           grants form a matching, a matched queue  2 lanes, 4 banks, 1 and 2 iterations;
+                     is non-empty, a requesting head is       2 lanes, 8 banks, queue depth 2,
+                     popped within the stated wait bound      1 and 2 iterations
+   rmw               one tracked accumulator word changes by  RAM latency 1 and 2
+                     exactly the increments issued, also
+                     back to back, and saturates
+   ================= ======================================== ========================================
+
+5 Cover Points
+==============
+
+The cover points are covergroups in two modules that are bound into the
+design only for the coverage build. ``ao_cover`` is bound to ``ao_recon`` and
+``ao_sens``. ``ao_rmw_cover`` is bound to every ``ao_rmw``, at the top and in
+the unit testbench. A bin is hit when any run of the suite hits it, and the
+coverage target fails on any bin that is missed. The groups are listed below.
+
+.. table:: Covergroups
+
+   ============= ================================================================================
+   Group         Bins
+   ============= ================================================================================
+   cg_control    each control state; the transitions IDLE to RUN and CLEAR, RUN to DRAIN, DRAIN
+                 to SWEEP, CLEAR and IDLE, SWEEP to RUN and IDLE, CLEAR to IDLE; each sweep
+                 mode (update, pass, clear); early and missing tlast; flush done; subset marker
+                 dispatched with every lane busy; CLEAR_ACC and RUN pending together; FLUSH
+                 and RUN pending together; irq high
+   cg_reset      state at the falling edge of ``aresetn`` (each of the five), host burst open
+                 at reset
+   cg_counters   each of the 21 counters incremented
+   cg_sticky     each of the 7 sticky bits set
+   cg_lanes      each lane busy; 1 to 4 lanes busy at once; 1 to 4 lanes asking the ratio
+                 unit at once; 1 to 16 image grants and 1 to 16 accumulator grants in a cycle
+   cg_ports      valid held against a low ready on every input and output channel (event,
+                 AXI4-Lite AW W B AR R, AXI4 AW W B AR R, inverse sensitivity, image); SLVERR
+                 on each of the four response channels; AXI4 bursts to the image and to the
+                 accumulator window, read and write
+   cg_rmw        forward distance none, 1, 2 and 3 cycles; two hits at once; saturation;
+                 direct write
+   ============= ================================================================================
+
+A forward distance of 3 exists only with RAM latency 2, which the pnr size
+does not use, so that bin is reached by unit_rmw_lat2 alone.
+
+6 Coverage Measurement
+======================
+
+``make coverage`` builds the testbench once for each configuration of the
+suite in Verilator with line, branch and user coverage, runs every test on
+its build and merges the results with ``verilator_coverage``. Only the RTL
+files under ``rtl/`` are counted. A source line counts once however many
+instances hold it, and it is covered when any instance in any run executed
+it. Branch points are those that Verilator reports as branches (both arms of
+every ``if`` and of every conditional operator). The target fails when:
+
+* a build fails, a run fails, or a run writes no coverage file,
+* a log holds a line starting with ``%Error``, because an assertion under the
+  error limit can leave the exit status at zero,
+* an RTL file has no coverage data,
+* the total line or branch figure is below 90 %,
+* a cover bin is missed,
+* an exclusion has no reason or matches no point.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one line range or
+bin each, with its reason. The report is written to
+``build/coverage/report.txt``, and the uncovered line ranges, largest first,
+to ``build/coverage/holes.txt``.
+
+6.1 Results
+-----------
+
+The figures below were measured on the suite as listed in section 2.
+
+.. table:: Coverage by file
+
+   ========================= ============ ======== ============ ========
+   File                      Lines        %        Branches     %
+   ========================= ============ ======== ============ ========
+   ``ao_arbiter.v``          57 / 57      100.0    28 / 28      100.0
+   ``ao_control.v``          59 / 61      96.7     39 / 40      97.5
+   ``ao_fmul.v``             7 / 7        100.0    4 / 4        100.0
+   ``ao_fnorm.v``            11 / 11      100.0    4 / 4        100.0
+   ``ao_hostmem.v``          65 / 65      100.0    50 / 50      100.0
+   ``ao_lane.v``             26 / 26      100.0    24 / 24      100.0
+   ``ao_lane_fifo.v``        7 / 7        100.0    16 / 16      100.0
+   ``ao_lane_fsum.v``        44 / 44      100.0    20 / 20      100.0
+   ``ao_lane_inc.v``         61 / 61      100.0    10 / 10      100.0
+   ``ao_lane_issue.v``       23 / 23      100.0    6 / 6        100.0
+   ``ao_lane_scale.v``       17 / 23      73.9     4 / 4        100.0
+   ``ao_length_rom.v``       312 / 327    95.4     0 / 0        100.0
+   ``ao_ram_1r1w.v``         4 / 4        100.0    5 / 6        83.3
+   ``ao_ratio.v``            69 / 69      100.0    32 / 32      100.0
+   ``ao_recip.v``            36 / 36      100.0    2 / 2        100.0
+   ``ao_recip_seed_rom.v``   66 / 67      98.5     0 / 0        100.0
+   ``ao_recon.v``            4 / 4        100.0    28 / 28      100.0
+   ``ao_regs.v``             124 / 126    98.4     99 / 104     95.2
+   ``ao_reset_sync.v``       1 / 1        100.0    2 / 2        100.0
+   ``ao_return.v``           18 / 22      81.8     4 / 4        100.0
+   ``ao_rmw.v``              24 / 24      100.0    8 / 8        100.0
+   ``ao_screen.v``           49 / 49      100.0    37 / 38      97.4
+   ``ao_sens.v``             4 / 4        100.0    12 / 12      100.0
+   ``ao_setup.v``            296 / 297    99.7     72 / 72      100.0
+   ``ao_stepper.v``          153 / 153    100.0    20 / 20      100.0
+   ``ao_sweep.v``            47 / 48      97.9     42 / 42      100.0
+   ``ao_sweep_sens.v``       19 / 19      100.0    0 / 0        100.0
+   ``ao_sweep_update.v``     32 / 32      100.0    4 / 4        100.0
+   ``ao_tof_table.v``        7 / 7        100.0    4 / 4        100.0
+   total                     1642 / 1674  98.1     576 / 584    98.6
+   ========================= ============ ======== ============ ========
+
+Both totals are above the 90 % limit, with one exclusion (a constant function
+of the screen that runs only at elaboration). The lines left uncovered are
+listed below with the stimulus that would reach them.
+
+.. table:: Uncovered lines
+
+   ========================== ============ ==================================================
+   File                       Lines        Stimulus that reaches them
+   ========================== ============ ==================================================
+   ``ao_lane_scale.v``        78-87        none at AO_FNORM_LATENCY 1, because the loops
+                                           run only for a longer latency
+   ``ao_lane_scale.v``        115-117      sens events whose scale is zero or below the
+                                           shift limit (mult of zero)
+   ``ao_return.v``            56-57, 66-67 RAM latency 2, which only the full size uses
+   ``ao_sweep.v``             278          RAM latency 2, as above
+   ``ao_length_rom.v``        365-417      steep LORs whose squared slope indexes the top
+                                           entries of the length table
+   ``ao_regs.v``              369-386      writes of limited values (RING_COUNT of 0 or
+                                           above 128, CRYSTALS_PER_RING of 0 or above 1024,
+                                           NEAR_MIN, RESYNC_LENGTH or FLOOR of 0)
+   ``ao_regs.v``              556-557      a counter reaching 2^32 - 1
+   ``ao_control.v``           292-293      none, the default arm of the state decode
+   ``ao_control.v``           312          a frame error reported before the sweep's done
+   ``ao_screen.v``            361          a CRC failure before the sequence is seeded
+   ``ao_ram_1r1w.v``          80           a read past the last word of a depth that is
+                                           not a power of two
+   ========================== ============ ==================================================
+
+Of the 130 cover bins, 123 were hit. The seven missed bins are listed in
+section 7.
+
+7 Not Yet Tested
+================
+
+The following are not yet checked by any test of the suite:
+
+* The throughput target of 16 cycles per event is not measured by the suite.
+* Counter saturation at 2^32 - 1, because it needs over four billion events.
+* The same-cycle collisions of section 7.6 that the model cannot place on
+  one cycle from the ports: a counter event against COUNTER_CLEAR, a sticky
+  set against its W1C write, RUN written in the cycle the hardware clears it,
+  and a command written in the cycle its predecessor is taken.
+* Alternation between waiting AXI4 write and read bursts, because the
+  testbench issues one burst at a time.
+* The proofs that every accepted event completes one forward and one backward
+  pass and that the sweep never overlaps work in flight, which exist only as
+  simulation assertions.
+* The full size and the macro-based RAM wrapper, which no simulation test
+  builds.
+* The cover bins that no run hits: FLUSH and RUN pending together, four lanes
+  asking the ratio unit in one cycle, a held AW or AR on the AXI4 port, a
+  held AW or W on the AXI4-Lite port, and a reset in CLEAR.

@@ -1,0 +1,415 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_coverage.py : suite on Verilator coverage builds, merged RTL coverage
+# =============================================================================
+import argparse
+import collections
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
+
+COVER_FILES = {
+    "tb_top": ["dv/coverage/ao_cover.sv", "dv/coverage/ao_rmw_cover.sv"],
+    "tb_rmw": ["dv/coverage/ao_rmw_cover.sv"],
+}
+VERILATOR = ["verilator", "--binary", "--timing", "--assert",
+             "--coverage-line", "--coverage-user", "-Wno-fatal",
+             "--x-initial", "unique"]
+RUN_ARGS = ["+verilator+error+limit+100"]
+BUILD_TIMEOUT_S = 3600
+RUN_TIMEOUT_S = 1800
+LIMIT_PCT = 90.0
+
+
+# =============================================================================
+# Builds and runs
+# =============================================================================
+def build_key(test):
+    defines = tuple(sorted(d for d in test.get("defines", "").split(",") if d))
+    if test["kind"] == "case":
+        sens = "AO_SENS" in defines
+        files = [run_tests.SENS_FILES if sens else run_tests.TOP_FILES[0]]
+        files += run_tests.TOP_FILES[1:]
+        return ("tb_top", tuple(files), defines)
+    return (test["top"], tuple(test["files"].split(",")), defines)
+
+
+def build_name(key):
+    top, _, defines = key
+    words = [top] + [d.lower().replace("=", "") for d in defines]
+    return re.sub(r"[^a-z0-9_]+", "_", "_".join(words).lower())
+
+
+def build(key, out, jobs):
+    top, files, defines = key
+    folder = os.path.join(out, "obj_" + build_name(key))
+    cmd = VERILATOR + ["--top-module", top, "-Mdir", folder,
+                       "--build-jobs", str(jobs)]
+    cmd += ["+define+" + d for d in defines]
+    for path in files:
+        cmd += ["-f", path]
+    cmd += COVER_FILES.get(top, [])
+    log_path = folder + ".log"
+    start = time.time()
+    for attempt in range(2):
+        try:
+            result = subprocess.run(cmd, cwd=ROOT, capture_output=True,
+                                    text=True, timeout=BUILD_TIMEOUT_S)
+            text, ok = result.stdout + result.stderr, result.returncode == 0
+        except subprocess.TimeoutExpired:
+            text, ok = "time-out after %d s\n" % BUILD_TIMEOUT_S, False
+            break
+        if ok:
+            break
+        # An interrupted build can leave a stale precompiled header behind,
+        # so a failed build is retried once from an empty folder.
+        shutil.rmtree(folder, ignore_errors=True)
+    with open(log_path, "w") as handle:
+        handle.write(" ".join(cmd) + "\n" + text)
+    binary = os.path.join(folder, "V" + top)
+    ok = ok and os.path.isfile(binary)
+    return key, ok, binary, log_path, time.time() - start
+
+
+def run_passed(text, returncode):
+    # An assertion under the error limit can leave the exit status at zero.
+    if returncode != 0 or "TEST FAILED" in text:
+        return False
+    if any(line.startswith("%Error") for line in text.splitlines()):
+        return False
+    if "TEST PASSED" in text:
+        return True
+    summary = re.findall(r"(\d+) passed, (\d+) failed", text)
+    return bool(summary) and all(int(f) == 0 and int(p) > 0
+                                 for p, f in summary)
+
+
+def run(test, binary, out):
+    name = test["name"]
+    data = os.path.join(out, "runs", name + ".dat")
+    log_path = os.path.join(out, "runs", name + ".log")
+    if os.path.exists(data):
+        os.remove(data)
+    seed = test.get("seed", "1")
+    cmd = [binary] + [p for p in test.get("plusargs", "").split(",") if p]
+    if test["kind"] == "case":
+        case_dir = os.path.join(out, "cases", test["case"])
+        cmd.append("+case=" + os.path.join(case_dir, "script.txt"))
+        cmd.append("+seed=" + seed)
+    if test.get("init") == "random":
+        cmd.append("+verilator+rand+reset+2")
+    cmd += ["+verilator+seed+" + seed, "+verilator+coverage+file+" + data]
+    cmd += RUN_ARGS
+    start = time.time()
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
+                                timeout=RUN_TIMEOUT_S)
+        text = result.stdout + result.stderr
+        ok = run_passed(text, result.returncode)
+    except subprocess.TimeoutExpired:
+        text, ok = "time-out after %d s\n" % RUN_TIMEOUT_S, False
+    if ok and not (os.path.isfile(data) and os.path.getsize(data) > 0):
+        text += "no coverage file written\n"
+        ok = False
+    with open(log_path, "w") as handle:
+        handle.write(" ".join(cmd) + "\n" + text)
+    return name, ok, time.time() - start, text
+
+
+# =============================================================================
+# Coverage database
+# =============================================================================
+def read_points(path):
+    points = []
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            match = re.match(r"^C '(.*)' (\d+)\s*$", line)
+            if not match:
+                raise ValueError("%s:%d: line not understood" % (path, number))
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if item:
+                    key, _, value = item.partition("\x02")
+                    fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions(path):
+    lines, bins = [], []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.split("#", 1)[0].strip()
+            if not text:
+                continue
+            words = text.split(None, 2)
+            if len(words) < 3:
+                raise ValueError("%s:%d: an exclusion needs its reason"
+                                 % (path, number))
+            if words[0] == "cover":
+                bins.append({"bin": words[1], "reason": words[2],
+                             "where": number, "used": 0})
+                continue
+            first, _, last = words[1].partition("-")
+            lines.append({"file": words[0], "first": int(first),
+                          "last": int(last or first), "reason": words[2],
+                          "where": number, "used": 0})
+    return lines, bins
+
+
+def span(text):
+    lines = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        lines += range(int(first), int(last or first) + 1)
+    return lines
+
+
+def summarize(points, excl_lines, excl_bins):
+    code = collections.defaultdict(int)
+    cover = collections.defaultdict(int)
+    for fields, count in points:
+        kind = fields.get("t", "")
+        source = fields.get("f", "")
+        if kind == "line" and source.startswith("rtl/") \
+                and source.endswith(".v"):
+            # A block point holds every source line it spans.
+            for line in span(fields.get("S", fields["l"])):
+                code[(source, line, "", kind, "")] += count
+        elif kind == "branch" and source.startswith("rtl/") \
+                and source.endswith(".v"):
+            key = (source, int(fields["l"]), fields.get("n", ""), kind,
+                   fields.get("o", ""))
+            code[key] += count
+        elif kind == "covergroup" and fields.get("bin_type") in (
+                "illegal", "ignore"):
+            continue
+        elif kind == "covergroup":
+            page = fields.get("page", "").split("/", 1)[-1]
+            cover[page + "." + fields.get("h", "").split(".", 1)[-1]] += count
+
+    kept = {}
+    excluded = 0
+    for key, count in code.items():
+        rule = next((r for r in excl_lines if r["file"] == key[0]
+                     and r["first"] <= key[1] <= r["last"]), None)
+        if rule is None:
+            kept[key] = count
+        else:
+            rule["used"] += 1
+            excluded += 1
+
+    bins = {}
+    for name, count in cover.items():
+        rule = next((r for r in excl_bins if r["bin"] == name), None)
+        if rule is None:
+            bins[name] = count
+        else:
+            rule["used"] += 1
+    return kept, excluded, bins
+
+
+def holes(kept):
+    missed = collections.defaultdict(set)
+    for (source, line, _, _, _), count in kept.items():
+        if count == 0:
+            missed[source].add(line)
+    ranges = []
+    for source, lines in missed.items():
+        lines = sorted(lines)
+        first = prev = lines[0]
+        size = 1
+        for line in lines[1:]:
+            if line - prev > 3:
+                ranges.append((size, source, first, prev))
+                first, size = line, 0
+            prev = line
+            size += 1
+        ranges.append((size, source, first, prev))
+    return sorted(ranges, key=lambda r: (-r[0], r[1], r[2]))
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--suite", default="dv/tests/suite.txt")
+    parser.add_argument("--exclude", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--only", default="", help="comma list of test names")
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the runs already on disk")
+    args = parser.parse_args()
+
+    out = os.path.join(ROOT, args.build)
+    os.makedirs(os.path.join(out, "runs"), exist_ok=True)
+    tests = run_tests.parse_suite(os.path.join(ROOT, args.suite))
+    if args.only:
+        wanted = set(args.only.split(","))
+        tests = [t for t in tests if t["name"] in wanted]
+    failures = []
+
+    # -------------------------------------------------------------------------
+    # Cases, builds and runs
+    # -------------------------------------------------------------------------
+    if not args.report_only:
+        for name in sorted({t["case"] for t in tests if t["kind"] == "case"}):
+            try:
+                run_tests.generate_case(name, out)
+            except (RuntimeError, subprocess.TimeoutExpired) as error:
+                failures.append("generate " + name)
+                print("FAIL generate %s\n%s" % (name, error))
+        tests = [t for t in tests
+                 if "generate " + t.get("case", "") not in failures]
+
+        keys = sorted({build_key(t) for t in tests})
+        per_build = max(2, args.jobs // 2)
+        binaries = {}
+        with concurrent.futures.ThreadPoolExecutor(len(keys) or 1) as pool:
+            for key, ok, binary, log_path, seconds in pool.map(
+                    lambda k: build(k, out, per_build), keys):
+                if ok:
+                    binaries[key] = binary
+                    print("BUILT %-40s %6.1f s" % (build_name(key), seconds))
+                else:
+                    failures.append("build " + build_name(key))
+                    print("FAIL build %-35s %6.1f s, see %s"
+                          % (build_name(key), seconds, log_path))
+
+        runnable = [t for t in tests if build_key(t) in binaries]
+        for test in tests:
+            if build_key(test) not in binaries:
+                failures.append(test["name"])
+        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+            for name, ok, seconds, text in pool.map(
+                    lambda t: run(t, binaries[build_key(t)], out), runnable):
+                if ok:
+                    print("PASS %-40s %6.1f s" % (name, seconds))
+                else:
+                    failures.append(name)
+                    tail = "\n".join(text.strip().splitlines()[-10:])
+                    print("FAIL %-40s %6.1f s\n%s" % (name, seconds, tail))
+
+    # -------------------------------------------------------------------------
+    # Merge
+    # -------------------------------------------------------------------------
+    data = [os.path.join(out, "runs", t["name"] + ".dat") for t in tests]
+    data = [d for d in data if os.path.isfile(d)]
+    for test in tests:
+        path = os.path.join(out, "runs", test["name"] + ".dat")
+        if not os.path.isfile(path) and test["name"] not in failures:
+            failures.append(test["name"])
+            print("FAIL %s: no coverage file" % test["name"])
+    merged = os.path.join(out, "merged.dat")
+    if os.path.exists(merged):
+        os.remove(merged)
+    if not data:
+        print("FAIL no coverage data")
+        return 1
+    result = subprocess.run(["verilator_coverage", "--write", merged] + data,
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not os.path.isfile(merged):
+        print("FAIL merge\n" + result.stdout + result.stderr)
+        return 1
+    annotate = os.path.join(out, "annotated")
+    shutil.rmtree(annotate, ignore_errors=True)
+    subprocess.run(["verilator_coverage", "--annotate", annotate,
+                    "--annotate-min", "1", merged], cwd=ROOT,
+                   capture_output=True, text=True)
+
+    # -------------------------------------------------------------------------
+    # Line and branch figures of the RTL
+    # -------------------------------------------------------------------------
+    try:
+        excl_lines, excl_bins = read_exclusions(os.path.join(ROOT, args.exclude))
+        kept, excluded, bins = summarize(read_points(merged), excl_lines,
+                                         excl_bins)
+    except (OSError, ValueError) as error:
+        print("FAIL %s" % error)
+        return 1
+
+    figures = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (source, _, _, kind, _), count in kept.items():
+        row = figures[source]
+        slot = 0 if kind == "line" else 2
+        row[slot] += count > 0
+        row[slot + 1] += 1
+    rtl_files = sorted(os.path.join("rtl", f) for f in os.listdir(
+        os.path.join(ROOT, "rtl")) if f.endswith(".v"))
+    lines = ["%-26s %8s %7s %8s %7s" % ("file", "lines", "%", "branches", "%")]
+    total = [0, 0, 0, 0]
+    for source in rtl_files:
+        row = figures.get(source)
+        if row is None:
+            lines.append("%-26s %8s" % (source, "no data"))
+            failures.append("no coverage data for " + source)
+            continue
+        total = [a + b for a, b in zip(total, row)]
+        lines.append("%-26s %4d/%-4d %6.1f %4d/%-4d %6.1f" % (
+            source, row[0], row[1], percent(row[0], row[1]),
+            row[2], row[3], percent(row[2], row[3])))
+    line_pct = percent(total[0], total[1])
+    branch_pct = percent(total[2], total[3])
+    lines.append("%-26s %4d/%-4d %6.1f %4d/%-4d %6.1f" % (
+        "total", total[0], total[1], line_pct, total[2], total[3], branch_pct))
+    lines.append("%d points excluded by %d rules" % (excluded, len(excl_lines)))
+
+    # -------------------------------------------------------------------------
+    # Cover points
+    # -------------------------------------------------------------------------
+    hit = sum(1 for c in bins.values() if c > 0)
+    lines.append("")
+    lines.append("cover bins hit: %d of %d (%d excluded)"
+                 % (hit, len(bins), sum(r["used"] for r in excl_bins)))
+    for name in sorted(bins):
+        if bins[name] == 0:
+            lines.append("  missed %s" % name)
+
+    for rule in excl_lines + excl_bins:
+        if not rule["used"]:
+            failures.append("exclusion on line %d matches nothing"
+                            % rule["where"])
+
+    report = "\n".join(lines) + "\n"
+    with open(os.path.join(out, "report.txt"), "w") as handle:
+        handle.write(report)
+    with open(os.path.join(out, "holes.txt"), "w") as handle:
+        for size, source, first, last in holes(kept):
+            handle.write("%-26s %5d-%-5d %3d lines with a missed point\n"
+                         % (source, first, last, size))
+    print(report, end="")
+
+    if line_pct < LIMIT_PCT:
+        failures.append("line coverage %.1f%% below %.0f%%" % (line_pct, LIMIT_PCT))
+    if branch_pct < LIMIT_PCT:
+        failures.append("branch coverage %.1f%% below %.0f%%"
+                        % (branch_pct, LIMIT_PCT))
+    missed = len(bins) - hit
+    if missed or not bins:
+        failures.append("%d cover bins missed" % missed if bins
+                        else "no cover bins in the database")
+    for failure in failures:
+        print("FAIL %s" % failure)
+    print("coverage %s" % ("FAILED" if failures else "PASSED"))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
