@@ -213,8 +213,9 @@ class Session:
         """Feed words to the model, then queue expected output and words."""
         results = []
         projector = None if self.sens else Projector(self.model)
+        # the image only changes at a sweep, so convert it once per subset
+        image = np.asarray(self.model.image, dtype=np.float64)
         for word in words:
-            image = self.model.image
             result = self.model.take(word)
             results.append(result)
             if result == "event":
@@ -225,6 +226,7 @@ class Session:
                                      self.model.trace[-1])
             elif result == "subset":
                 self.unsettled = False
+                image = np.asarray(self.model.image, dtype=np.float64)
         self.summary["event_words"] += len(words)
         self.summary["accepted"] += results.count("event")
         while self.outputs_written < len(self.model.outputs):
@@ -253,7 +255,7 @@ class Session:
         if info is None or not self.ratio_segments:
             return
         indices, weights = projector.ray_of_word(word)
-        x = np.asarray(image, dtype=np.float64)[indices]
+        x = image[indices]
         forward = float(np.dot(x, weights)) / 2.0 ** self.model.reg["IMG_FRAC"]
         record = info["record"]
         self.ratio_segments[-1][1].append(
