@@ -22,32 +22,34 @@ of ``dv/tests/suite.txt`` unless another make target is named.
    ===== ============================================ ======== ============================================== ===============================
    1     A marker leaves setup while later events     high     The screen is the barrier and stops at a       top_smoke_4lane (marker behind
          are still inside, DRAIN holds dispatch and            marker or a RUN clear. Dispatch runs until     a continuous stream, all lanes
-         waits for setup, and nothing moves.                   the marker reaches it.                         busy), top_markers
+         waits for setup, and nothing moves.                   the marker reaches it.                         busy), top_control_modes (RUN
+                                                                                                              clear in DRAIN and SWEEP)
    2     Late returns of one event and early returns  medium   One forward sum and read count per slot, and   top_smoke_4lane, top_shuffle
          of the next land in one forward sum.                  every return carries its slot tag.             (hot region), lane checker
-   3     Increments land before CLEAR reaches their   high     CLEAR is a state of its own, RUN waits for it, every case script (CLEAR_ACC
-         word, and host writes meet the clear.                 and host memory access is refused outside      then RUN), top_markers (host
-                                                               IDLE.                                          access in RUN)
+   3     Increments land before CLEAR reaches their   high     CLEAR is a state of its own, RUN waits for it, top_control_modes (CLEAR_ACC
+         word, and host writes meet the clear.                 and host memory access is refused outside      and RUN back to back, host
+                                                               IDLE.                                          bursts in CLEAR)
    4     A marker with a small payload fails the      medium   Markers are checked for CRC, sequence and      top_markers
          near-pair check and no sweep runs.                    format only.
-   5     The saturation count depends on event        low      Count voxels that reach all-ones, not          top_saturate, unit_rmw_*
-         order.                                                saturating adds.
-   6     RUN arrives mid-burst, or an SLVERR ends a   medium   RUN and CLEAR wait for the burst to close, and top_markers (SLVERR bursts
-         burst early.                                          errors keep the full burst length.             in RUN)
+   5     The saturation count depends on event        low      Count voxels that reach all-ones, not          top_saturate, unit_rmw_lat1,
+         order.                                                saturating adds.                               unit_rmw_lat2, make formal
+   6     RUN arrives mid-burst, or an SLVERR ends a   medium   RUN and CLEAR wait for the burst to close, and top_control_modes (RUN and
+         burst early.                                          errors keep the full burst length.             CLEAR in open bursts, SLVERR
+                                                                                                              in every state)
    7     An all-zero word passes the CRC and moves    high     CRC initial value all-ones, resynchronization  top_rejects, top_rejects_robust
          the sequence count far ahead.                         only on a run of consecutive stale counts.
    8     An early tlast hangs the sweep, a late one   high     Early tlast ends input, the sweep never waits  top_framing
          shifts every later sweep.                             for a missing beat, errors are counted.
    9     An empty subset zeroes the image for good.   medium   Pass-through when the accumulator was never    top_markers (back-to-back
                                                                written (see R4).                              markers, all-gated subset)
-   10    Two matching iterations may not close at     high     One lane port per bank class, a 4-way accept;  make synth-pnr
+   10    Two matching iterations may not close at     high     One lane port per bank class, a 4-way accept;  make synth-pnr, make synth
          384 MHz.                                              one iteration is the fallback.
    11    Bank RAMs must be 1R1W macros with a stated  medium   Register-file macros, read latency 1 at the    make synth, unit_rmw_lat1,
          latency.                                              pnr size and 2 at full size.                   unit_rmw_lat2
-   12    The sweep left out of the measured rate.     medium   Measure from the first event to the last       not yet run (throughput test
-                                                               sweep beat.                                    not built)
-   13    Three slots let the forward stepper idle.    low      Four slots per lane.                           not yet run (throughput test
-                                                                                                              not built)
+   12    The sweep left out of the measured rate.     medium   Measure from the first event to the last       make throughput
+                                                               sweep beat.
+   13    Three slots let the forward stepper idle.    low      Four slots per lane.                           make throughput (stepper idle
+                                                                                                              cycles per lane)
    14    A tangent TOF slope fails 2^-10 near the     low      Chord between entries, formed from two reads   model-test accuracy tests,
          window edge.                                          of 24-bit values.                              top_corners
    R1    A corrupted subset-end marker doubles the    high     Each marker's index is checked against         top_markers
@@ -60,9 +62,9 @@ of ``dv/tests/suite.txt`` unless another make target is named.
    R3    12-bit fractions and 16-bit corner weights   medium   16-bit fractions, 24-bit slopes and            model-test accuracy tests,
          miss 2^-10 when activity lies at a plane              positions, 24-bit TOF values and weights.      top_corners
          edge or in the TOF tail.
-   R4    The empty-subset test counts events that     medium   ACC_DIRTY, set by any nonzero accumulator      top_markers
+   R4    The empty-subset test counts events that     medium   ACC_DIRTY, set by any nonzero accumulator      top_dirty_flag, top_markers
          add nothing, so the image can be wiped.               write and cleared by a sweep or CLEAR, decides
                                                                the pass-through.
-   R5    CLEAR_ACC and RUN pending together have no   medium   CLEAR_ACC always goes first and RUN waits for  not yet covered at the top
-         stated order.                                         CLEAR to end.                                  level
+   R5    CLEAR_ACC and RUN pending together have no   medium   CLEAR_ACC always goes first and RUN waits for  top_control_modes (one write
+         stated order.                                         CLEAR to end.                                  with both bits)
    ===== ============================================ ======== ============================================== ===============================

@@ -249,8 +249,8 @@ for classes 1 to 3 only.
    7         GATE          bit ``gate`` of GATE_MASK is zero
    ========= ============= ==============================================================
 
-The circular in-ring distance is min(|index A - index B|, CRYSTALS_PER_RING -
-|index A - index B|). It ignores the rings, so two crystals with equal
+The circular in-ring distance is min(abs(index A - index B), CRYSTALS_PER_RING -
+abs(index A - index B)). It ignores the rings, so two crystals with equal
 in-ring indices are always a near pair.
 
 5.3 Accepted words
@@ -345,8 +345,8 @@ stands for zero whatever e is. The operations are exact integer procedures.
 
 The setup reads the endpoints A = (xa, ya, za) and B = (xb, yb, zb) from the
 tables and forms dx = xb - xa, dy = yb - ya and dz = zb - za. The dominant
-axis is X if |dx| >= |dy| and |dx| >= |dz|, otherwise Y if |dy| >= |dz|,
-otherwise Z, so ties go to X and then to Y. The coordinates are renamed (u, v,
+axis is X if abs(dx) >= abs(dy) and abs(dx) >= abs(dz), otherwise Y if
+abs(dy) >= abs(dz), otherwise Z, so ties go to X and then to Y. The coordinates are renamed (u, v,
 w) as (x, y, z) for X, (y, x, z) for Y and (z, x, y) for Z, with image sizes
 (Nu, Nv, Nw) renamed the same way. The event's step range is a range of
 integer planes i on the u axis.

@@ -17,37 +17,37 @@ those of the interface specification, section 6.
 
 .. table:: Units
 
-   ============== ============== ====================================================
-   Module         Signal prefix  Job
-   ============== ============== ====================================================
-   ao_recon       (top)          recon build top, bank RAMs and port muxes
-   ao_sens        (top)          sens build top
-   ao_screen      scr\_          CRC, sequence, reject classes, markers
-   ao_setup       set\_          endpoint tables, slopes, clip, ray record
-   ao_control     ctl\_          state machine, barrier, dispatch, drain
-   ao_lane        lan\_          slots, step order, ratio offer, lane idle
-   ao_stepper     stp\_          one Joseph stepper (forward or backward)
-   ao_tof_table   tof\_          the lane's copy of the TOF table
-   ao_lane_issue  iss\_          step buffer and corner pushes
-   ao_lane_fsum   fsum\_         per-slot forward sums and read counts
-   ao_lane_inc    inc\_          increment multiply and rounding
-   ao_lane_scale  scale\_        sens build scale from mult x L
-   ao_lane_fifo   fifo\_         small flop FIFO
-   ao_arbiter     arb\_          per-lane per-bank queues, matching, request crossbar
-   ao_return      ret\_          image read return crossbar
-   ao_ratio       rat\_          expected count, floor, reciprocal, scale
-   ao_rmw         rmw\_          accumulator bank with read-modify-write
-   ao_sweep       swp\_          update sweep, clear and flush
-   ao_sweep_update swu\_         update of one voxel
-   ao_sweep_sens  sws\_          sens output of one voxel
-   ao_hostmem     hm\_           AXI4 image and accumulator access
-   ao_regs        reg\_          AXI4-Lite registers, counters, table writes
-   ao_recip       rcp\_          table-seeded Newton reciprocal
-   ao_fnorm       fn\_           float normalization
-   ao_fmul        fm\_           float multiply
-   ao_ram_1r1w    ram\_          1R1W RAM wrapper
-   ao_reset_sync  rst\_          reset synchronizer
-   ============== ============== ====================================================
+   ================ ============== ====================================================
+   Module           Signal prefix  Job
+   ================ ============== ====================================================
+   ao_recon         (top)          recon build top, bank RAMs and port muxes
+   ao_sens          (top)          sens build top
+   ao_screen        scr\_          CRC, sequence, reject classes, markers
+   ao_setup         set\_          endpoint tables, slopes, clip, ray record
+   ao_control       ctl\_          state machine, barrier, dispatch, drain
+   ao_lane          lan\_          slots, step order, ratio offer, lane idle
+   ao_stepper       stp\_          one Joseph stepper (forward or backward)
+   ao_tof_table     tof\_          the lane's copy of the TOF table
+   ao_lane_issue    iss\_          step buffer and corner pushes
+   ao_lane_fsum     fsum\_         per-slot forward sums and read counts
+   ao_lane_inc      inc\_          increment multiply and rounding
+   ao_lane_scale    scale\_        sens build scale from mult x L
+   ao_lane_fifo     fifo\_         small flop FIFO
+   ao_arbiter       arb\_          per-lane per-bank queues, matching, request crossbar
+   ao_return        ret\_          image read return crossbar
+   ao_ratio         rat\_          expected count, floor, reciprocal, scale
+   ao_rmw           rmw\_          accumulator bank with read-modify-write
+   ao_sweep         swp\_          update sweep, clear and flush
+   ao_sweep_update  swu\_          update of one voxel
+   ao_sweep_sens    sws\_          sens output of one voxel
+   ao_hostmem       hm\_           AXI4 image and accumulator access
+   ao_regs          reg\_          AXI4-Lite registers, counters, table writes
+   ao_recip         rcp\_          table-seeded Newton reciprocal
+   ao_fnorm         fn\_           float normalization
+   ao_fmul          fm\_           float multiply
+   ao_ram_1r1w      ram\_          1R1W RAM wrapper
+   ao_reset_sync    rst\_          reset synchronizer
+   ================ ============== ====================================================
 
 2 Conventions
 =============
@@ -259,7 +259,7 @@ Registers: IMG_FRAC, ACC_FRAC, FLOOR.
    dir_sel (in)            1          direct port owns the RAM
    dir_rd_en, dir_rd_addr  1, BANK_AW direct read
    dir_wr_en, dir_wr_addr  1, BANK_AW direct write
-   dir_wr_data, dir_wr_mask 32, 32    data and bit mask
+   dir_wr_data, _mask      32, 32     data and bit mask
    rmw_rd_data             32         read data, RAM_LATENCY after dir_rd_en
    rmw_sat_pulse           1          a voxel reached 2^32 - 1
    rmw_inc_pulse           1          an increment was written
