@@ -9,7 +9,7 @@ Anchoveta-OSEM Microarchitecture
 1 Units
 =======
 
-The kernel is built from the units below, each a module with the prefix ao_
+The kernel is built from the units below, each a module with the prefix ``ao_``
 in a file of its own. Formats and codes shared between units live in
 ``rtl/include/ao_defs.vh`` and the size configurations in
 ``rtl/include/ao_size_*.vh``. The numerics that every unit implements are
