@@ -6,6 +6,7 @@ include tools/synth.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/mutants/mutants.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)

@@ -36,11 +36,11 @@ UNIT_TESTS = {
     "ao_arbiter": "unit_arbiter_*",
     "ao_rmw": "unit_rmw_*",
     "ao_screen": "top_rejects",
-    "ao_regs": "top_markers",
-    "ao_control": "top_markers",
-    "ao_hostmem": "top_markers",
+    "ao_regs": "top_markers,top_rejects",
+    "ao_control": "top_markers,top_framing",
+    "ao_hostmem": "top_markers,top_smoke_4lane",
     "ao_setup": "top_corners",
-    "ao_sweep": "top_framing",
+    "ao_sweep": "top_framing,top_markers",
     "ao_lane_scale": "top_sens",
     "ao_sweep_sens": "top_sens",
 }
@@ -84,7 +84,7 @@ OTHER = [
 
 
 def in_range(code, pos):
-    """True inside a [msb:lsb] range or a replication count."""
+    """True inside a [msb:lsb] range."""
     depth, start = 0, None
     for i in range(pos, -1, -1):
         if code[i] == "]":
@@ -211,6 +211,7 @@ def draw(args):
     taken = {"%s:%s" % (r["file"], r["line"]) for r in rows}
     next_id = max([int(r["id"][1:]) for r in read_rows()] + [0]) + 1
     source = random_source(args.seed)
+    scratch = os.path.join(ROOT, "build", "mutants", "draw")
     for kind, pool in sorted(candidates().items()):
         have = [r for r in rows if r["class"] == kind]
         shuffled = subprocess.run(["shuf", "--random-source=" + source],
@@ -225,6 +226,8 @@ def draw(args):
             with open(os.path.join(ROOT, path)) as handle:
                 line = handle.readlines()[int(number) - 1].rstrip("\n")
             code = line.split("//", 1)[0].rstrip()
+            if any(r["file"] == path and r["old"] == code.strip() for r in rows):
+                continue
             pick = random.Random(site)
             operator = pick.choice(sorted({s[0] for s in sites(code)}))
             _, start, end, new = pick.choice([s for s in sites(code) if s[0] == operator])
@@ -234,6 +237,11 @@ def draw(args):
                    "old": code.strip(), "new": (code[:start] + new + code[end:]).strip(),
                    "test": "top_sens" if site in sens_only
                    else UNIT_TESTS.get(unit, DEFAULT_TEST), "result": "not run"}
+            shutil.rmtree(scratch, ignore_errors=True)
+            shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(scratch, "rtl"))
+            if apply(row, scratch) != "ok":
+                print("%s does not build, skipped" % site)
+                continue
             rows.append(row)
             have.append(row)
             taken.add(site)
@@ -247,6 +255,29 @@ def draw(args):
 # -----------------------------------------------------------------------------
 # Copies and runs
 # -----------------------------------------------------------------------------
+def apply(row, copy):
+    """Writes the fault into a copy and elaborates it."""
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
+        moved = [i for i, l in enumerate(lines) if l.split("//", 1)[0].strip() == row["old"]]
+        if len(moved) != 1:
+            return "line gone"
+        index = moved[0]
+    original = lines[index]
+    indent = original[:len(original) - len(original.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    build = "sens" if row["test"] == "top_sens" else "recon"
+    lint = subprocess.run("slang --quiet -Irtl/include -f rtl/%s.f --top ao_%s"
+                          % (build, build), shell=True, cwd=copy,
+                          capture_output=True, text=True)
+    return "ok" if lint.returncode == 0 else "no build"
+
+
 def make_copy(row, build):
     copy = os.path.join(build, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -255,26 +286,7 @@ def make_copy(row, build):
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
     os.makedirs(os.path.join(copy, "logs"))
     os.symlink(os.path.join(build, "cases"), os.path.join(copy, "cases"))
-    if row is None or row["id"] == "clean":
-        return copy, "clean"
-    path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
-        moved = [i for i, l in enumerate(lines) if l.split("//", 1)[0].strip() == row["old"]]
-        if len(moved) != 1:
-            return copy, "line gone"
-        index = moved[0]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
-        handle.writelines(lines)
-    files = "sens.f" if row["test"] == "top_sens" else "recon.f"
-    lint = subprocess.run("slang --quiet -Irtl/include -f rtl/%s --top ao_%s"
-                          % (files, files[:-2]), shell=True, cwd=copy,
-                          capture_output=True, text=True)
-    return copy, "ok" if lint.returncode == 0 else "no build"
+    return copy, "clean" if row["id"] == "clean" else apply(row, copy)
 
 
 def simulate(test, copy):
@@ -310,6 +322,37 @@ def simulate(test, copy):
     return outcome, int(cycles.group(1)) if cycles else 0
 
 
+def prove(row, spec, clean, copy):
+    """Equivalence of a surviving mutant with the clean unit, at the pnr size."""
+    module, _, nets = spec.partition(":")
+    files = [l.strip() for l in open(os.path.join(ROOT, "rtl", "recon.f"))
+             if l.strip().startswith("rtl/") and not l.strip().endswith("ao_recon.v")]
+    known = re.findall(r"parameter\s+integer\s+(\w+)",
+                       open(os.path.join(ROOT, "rtl", module + ".v")).read())
+    sizes = {name: value for name, value in re.findall(
+        r"CFG_(\w+)\s*=\s*(\d+);", open(os.path.join(
+            ROOT, "rtl", "include", "ao_size_pnr.vh")).read()) if name in known}
+    script = []
+    for side, tree in (("gold", clean), ("gate", copy)):
+        script += ["read_verilog -sv -I %s/rtl/include %s" % (
+                       tree, " ".join(os.path.join(tree, f) for f in files)),
+                   "chparam %s %s" % (" ".join("-set %s %s" % item
+                                               for item in sorted(sizes.items())), module),
+                   "prep -flatten -top %s" % module, "memory_map", "async2sync",
+                   "opt_clean", "rename %s %s" % (module, side), "design -stash %s" % side]
+    script += ["design -copy-from %s -as %s %s" % (side, side, side) for side in ("gold", "gate")]
+    # The mutated nets differ by construction, so they are not paired by name
+    for side in ("gold", "gate"):
+        script += ["rename -hide " + " ".join("%s/w:%s" % (side, net) for net in nets.split("+"))]
+    script += ["equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple -seq 2",
+               "equiv_induct", "equiv_status -assert"]
+    with open(os.path.join(copy, "equiv.ys"), "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    result = subprocess.run(["yosys", "-q", "-l", "logs/equiv.log", "equiv.ys"], cwd=copy,
+                            capture_output=True, text=True)
+    return "equivalent" if result.returncode == 0 else "survived"
+
+
 def run(args):
     rows = read_rows()
     if args.only:
@@ -319,13 +362,19 @@ def run(args):
     os.makedirs(build, exist_ok=True)
 
     def tests_of(row):
-        return [dict(suite[n]) for n in sorted(suite) if re.fullmatch(
-            row["test"].replace("*", ".*"), n)]
+        """Suite tests of a row, or None when one of its names is missing."""
+        tests = []
+        for pattern in row["test"].split(","):
+            found = [n for n in sorted(suite) if re.fullmatch(pattern.replace("*", ".*"), n)]
+            if not found:
+                return None
+            tests += [dict(suite[n]) for n in found]
+        return tests
 
     # cases and clean runs
     needed = {}
     for row in rows:
-        for test in tests_of(row):
+        for test in tests_of(row) or []:
             needed[test["name"]] = test
     for case in sorted({t["case"] for t in needed.values() if t["kind"] == "case"}):
         run_tests.generate_case(case, build)
@@ -359,17 +408,21 @@ def run(args):
                                ("timeout", "timeout")):
             if verdict in outcomes:
                 return row, label
+        if row["id"] in proofs:
+            return row, prove(row, proofs[row["id"]], clean, copy)
         return row, "survived"
 
+    proofs = dict(p.split(":", 1) for p in args.prove.split(",") if p)
     waived = set(args.waive.split(",")) if args.waive else set()
     bad = list(broken)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, result in pool.map(one, rows):
+            if result == "survived" and row["id"] in waived:
+                result = "waived"
             row["result"] = result
-            note = " (waived)" if result == "survived" and row["id"] in waived else ""
-            print("%-4s %-14s %-8s %-14s %s%s" % (row["id"], row["unit"], row["class"],
-                                                 row["operator"], result, note))
-            if result not in ("killed", "no build", "line gone") and not note:
+            print("%-4s %-14s %-8s %-14s %s" % (row["id"], row["unit"], row["class"],
+                                               row["operator"], result))
+            if result not in ("killed", "equivalent", "waived", "no build", "line gone"):
                 bad.append(row["id"])
     if not args.only:
         write_rows(rows)
@@ -394,6 +447,8 @@ def main():
     p.add_argument("--jobs", type=int, default=8)
     p.add_argument("--only", default="")
     p.add_argument("--waive", default="")
+    p.add_argument("--prove", default="",
+                   help="ID:MODULE:NET+NET,... survivors to prove equivalent")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

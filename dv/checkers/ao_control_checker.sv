@@ -22,7 +22,9 @@ module ao_control_checker #(
     input wire             ctl_barrier_open,
     input wire             ctl_sweep_start,
     input wire             ctl_cmd_pending,
-    input wire             ctl_flush_go
+    input wire             ctl_flush_go,
+    input wire             reg_run,
+    input wire             ctl_run_clear
 );
 
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -67,6 +69,16 @@ module ao_control_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_sweep_start && $past(ctl_state) == STATE_DRAIN |-> $past(idle_run_q) >= 3'd4)
   else $error("sweep started before the units settled idle");
+
+  a_sweep_to_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_state == STATE_SWEEP && reg_run ##1 ctl_state == STATE_IDLE |-> ctl_run_clear)
+  else $error("sweep ended in IDLE with CTRL.RUN set and no framing error");
+
+  a_sweep_error_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_state == STATE_SWEEP ##1 ctl_state == STATE_RUN |-> !ctl_run_clear)
+  else $error("sweep with a framing error went on to RUN");
 
   a_sweep_start_state :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -152,5 +164,7 @@ bind ao_control ao_control_checker #(
     .ctl_barrier_open (ctl_barrier_open),
     .ctl_sweep_start  (ctl_sweep_start),
     .ctl_cmd_pending  (ctl_cmd_pending),
-    .ctl_flush_go     (ctl_flush_go)
+    .ctl_flush_go     (ctl_flush_go),
+    .reg_run          (reg_run),
+    .ctl_run_clear    (ctl_run_clear)
 );

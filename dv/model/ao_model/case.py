@@ -30,6 +30,7 @@ class Session:
         self.desc = desc
         self.outdir = outdir
         self.size = geo.Size(desc.get("size", "pnr"))
+        self.size.ram_latency = desc.get("ram_latency", self.size.ram_latency)
         self.lanes = desc.get("lanes", self.size.lanes)
         self.sens = desc.get("build", "recon") == "sens"
         self.model = tm.Model(self.size, self.lanes, self.sens)
@@ -255,6 +256,8 @@ class Session:
         if info is None or not self.ratio_segments:
             return
         indices, weights = projector.ray_of_word(word)
+        if not isinstance(image, np.ndarray):
+            image = np.asarray(image, dtype=np.float64)
         x = image[indices]
         forward = float(np.dot(x, weights)) / 2.0 ** self.model.reg["IMG_FRAC"]
         record = info["record"]
@@ -1245,3 +1248,7 @@ BUILDERS.update(control_cases.BUILDERS)
 from . import throughput_case  # noqa: E402
 
 BUILDERS.update(throughput_case.BUILDERS)
+
+from . import extra_cases  # noqa: E402
+
+BUILDERS.update(extra_cases.BUILDERS)
