@@ -56,24 +56,39 @@ units in `doc/microarchitecture.rst` and the register offsets for software in
 The test command, which CI runs, is:
 
 ```
-make lint elab test
+make lint elab test formal mutants coverage
 ```
 
-`make lint` runs Verilator and slang on every shipped build, `make elab`
-checks that synthesis finds no latch, loop, undriven or multiply driven net,
-and `make test` runs the model's own tests, the unit testbenches and the
-top-level cases of `dv/tests/suite.txt`. The tools behind each target, with
-their versions, are listed in `tools/README.rst`.
+`make lint` runs Verilator and slang on both builds, `make elab` checks that
+synthesis finds no latch, loop, undriven or multiply driven net, and
+`make test` runs the model's own tests, the unit testbenches and the
+top-level cases of `dv/tests/suite.txt` with their accuracy checks.
+`make formal` runs the SymbiYosys proofs of `dv/formal`, `make mutants` the
+mutation table of `dv/mutants` and `make coverage` the Verilator coverage
+runs against the test plan. `make throughput`, `make synth-pnr` and
+`make synth` run outside CI. The tools behind each target, with their
+versions, are listed in `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput, cycles per event | at most 16 | not yet measured | |
-| Forward projection accuracy | 2^-10 relative | not yet measured | |
-| Image accuracy after one subset | 0.1% RMS | not yet measured | |
-| Clock | 384 MHz | not yet synthesized | |
+| Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | 10.93 cycles an event | `make throughput` |
+| Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.11 cycles an event | `make throughput-pnr` |
+| Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 5.8e-4 (corners), 4.1e-4 (uniform cylinder) | `make test` |
+| Image after one subset against float64, inside the FOV | 0.1% RMS | 0.024% | `make test` |
+| Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (top_rejects_robust) |
+| Clock, synthesis layout estimate, pnr and full size | 384 MHz | +34 ps and +99 ps slack | `make synth-pnr`, `make synth` |
+| Matching loop at two iterations | 384 MHz | +690 ps slack | `make synth-pnr` |
+| Line and branch coverage of the RTL | 90% | 98.1% and 98.6% | `make coverage` |
+
+Synthesis counts and per-unit paths are in `syn/README.rst`, the proofs in
+`dv/formal/README.rst`, the mutation results in `dv/mutants/README.rst` and
+the throughput breakdown in `dv/perf/README.rst`. Layout (`make pnr`) is not
+built yet.
 
 ## Known issues
 
-See `doc/known_issues.rst`.
+`doc/known_issues.rst` lists every open issue, missed target and unbuilt
+feature with its reason. The main ones are a negative ideal-clock timing
+view after synthesis and the missing layout flow.
