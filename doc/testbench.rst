@@ -91,15 +91,23 @@ after that write.
 A foreground command that is cut by a reset fails, except a background burst
 that expects the outcome ``lost``.
 
+The ``reset`` command returns on the second rising edge after ``aresetn``
+rises, so the next command offers its transfer in the first cycle after the
+synchronized reset is released, when every ready output is still low. The
+masters draw a random gap before the first valid, so a case that must hit
+that cycle runs with ``+gap_pct=0``.
+
 3 Running
 =========
 
 The testbench is compiled after the design's file list (``rtl/recon.f``, or
 ``rtl/sens.f`` with ``AO_SENS``) and ``dv/checkers/checkers.f`` with
 ``dv/tb/tb.f``. The size is pnr unless ``AO_CFG_FULL`` or ``AO_CFG_FORMAL``
-is defined, and ``AO_TB_LANES`` overrides the number of lanes, so one case
-can run with one lane and with four. Both the simulator and Verilator 5 run
-it.
+is defined. ``AO_TB_LANES`` overrides the number of lanes, so one case can
+run with one lane and with four, and ``AO_TB_RAM_LATENCY`` overrides the bank
+read latency, so a pnr-size case can also run with the full size's latency
+of 2. A case run with another latency must expect it in HW_UNITS. Both the
+simulator and Verilator 5 run it.
 
 The run-time options are listed below.
 

@@ -24,6 +24,12 @@ module tb_top;
   localparam integer LANES = CFG_LANES;
 `endif
 
+`ifdef AO_TB_RAM_LATENCY
+  localparam integer RAM_LATENCY = `AO_TB_RAM_LATENCY;
+`else
+  localparam integer RAM_LATENCY = CFG_RAM_LATENCY;
+`endif
+
   localparam longint unsigned MAX_CYCLES_DEFAULT = 64'd20_000_000;
   localparam int unsigned GAP_PCT_DEFAULT = 25;
   localparam int unsigned STALL_PCT_DEFAULT = 25;
@@ -77,7 +83,7 @@ module tb_top;
       .NZ         (CFG_NZ),
       .LANES      (LANES),
       .BANKS      (CFG_BANKS),
-      .RAM_LATENCY(CFG_RAM_LATENCY),
+      .RAM_LATENCY(RAM_LATENCY),
       .QUEUE_DEPTH(CFG_QUEUE_DEPTH),
       .MATCH_ITER (CFG_MATCH_ITER)
   ) u_dut (
@@ -145,7 +151,7 @@ module tb_top;
       .NZ         (CFG_NZ),
       .LANES      (LANES),
       .BANKS      (CFG_BANKS),
-      .RAM_LATENCY(CFG_RAM_LATENCY),
+      .RAM_LATENCY(RAM_LATENCY),
       .QUEUE_DEPTH(CFG_QUEUE_DEPTH),
       .MATCH_ITER (CFG_MATCH_ITER)
   ) u_dut (
