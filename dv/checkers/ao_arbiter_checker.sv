@@ -5,22 +5,25 @@ module ao_arbiter_checker #(
     parameter int LANES       = 4,
     parameter int BANKS       = 16,
     parameter int QUEUE_DEPTH = 4,
+    parameter int PAYLOAD_W   = 37,
     parameter int PORTS       = 4,
     parameter int LANE_W      = (LANES > 1) ? $clog2(LANES) : 1,
     parameter int BANK_W      = (BANKS > 1) ? $clog2(BANKS) : 1,
     parameter int COUNT_W     = $clog2(QUEUE_DEPTH + 1)
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [        LANES*PORTS-1:0] push_valid,
-    input logic [ LANES*PORTS*BANK_W-1:0] push_bank,
-    input logic [        LANES*BANKS-1:0] arb_full,
-    input logic [              BANKS-1:0] arb_bank_valid,
-    input logic [       BANKS*LANE_W-1:0] arb_bank_lane,
-    input logic                           arb_idle,
-    input logic [LANES*BANKS*COUNT_W-1:0] arb_count,
-    input logic [        LANES*BANKS-1:0] arb_request,
-    input logic [        LANES*BANKS-1:0] arb_match
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [          LANES*PORTS-1:0] push_valid,
+    input logic [   LANES*PORTS*BANK_W-1:0] push_bank,
+    input logic [LANES*PORTS*PAYLOAD_W-1:0] push_payload,
+    input logic [          LANES*BANKS-1:0] arb_full,
+    input logic [                BANKS-1:0] arb_bank_valid,
+    input logic [         BANKS*LANE_W-1:0] arb_bank_lane,
+    input logic [      BANKS*PAYLOAD_W-1:0] arb_bank_payload,
+    input logic                             arb_idle,
+    input logic [  LANES*BANKS*COUNT_W-1:0] arb_count,
+    input logic [          LANES*BANKS-1:0] arb_request,
+    input logic [          LANES*BANKS-1:0] arb_match
 );
 
   // ---------------------------------------------------------------------------
@@ -33,6 +36,10 @@ module ao_arbiter_checker #(
   localparam int HEAD_BOUND = (CLASS_BANKS - 1) * (LANES - 1) * (LANES + 2) / 2
       + LANES + CLASS_BANKS - 1;
   localparam int WAIT_W = $clog2(HEAD_BOUND + 2);
+
+  // An entry waits behind at most QUEUE_DEPTH - 1 heads
+  localparam int ENTRY_BOUND = QUEUE_DEPTH * HEAD_BOUND;
+  localparam int AGE_W = $clog2(ENTRY_BOUND + 2);
 
   // ---------------------------------------------------------------------------
   // Registered view
@@ -151,6 +158,74 @@ module ao_arbiter_checker #(
   end
 
   // ---------------------------------------------------------------------------
+  // Entry model per queue
+  // ---------------------------------------------------------------------------
+  // Each queue is mirrored with the age and payload of every entry, head at
+  // index 0. The head must leave with its own payload, and no entry may wait
+  // ENTRY_BOUND cycles.
+  for (genvar q = 0; q < LANES * BANKS; q++) begin : g_entry
+    localparam int LANE = q / BANKS;
+    localparam int BANK = q % BANKS;
+
+    logic                 push;
+    logic [PAYLOAD_W-1:0] push_data;
+    logic [  COUNT_W-1:0] fill;
+    logic [    AGE_W-1:0] age           [QUEUE_DEPTH];
+    logic [PAYLOAD_W-1:0] payload       [QUEUE_DEPTH];
+    logic [PAYLOAD_W-1:0] popped_payload;
+
+    always_comb begin
+      push      = 1'b0;
+      push_data = '0;
+      for (int k = 0; k < PORTS; k++) begin
+        if (push_valid[LANE*PORTS+k]
+            && push_bank[(LANE*PORTS+k)*BANK_W+:BANK_W] == BANK_W'(BANK)) begin
+          push      = 1'b1;
+          push_data = push_data | push_payload[(LANE*PORTS+k)*PAYLOAD_W+:PAYLOAD_W];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fill <= '0;
+        for (int i = 0; i < QUEUE_DEPTH; i++) age[i] <= '0;
+      end else begin
+        automatic logic pop = arb_match[q] && fill != '0;
+        automatic int slot = int'(fill) - int'(pop);
+
+        for (int i = 0; i < QUEUE_DEPTH; i++) begin
+          automatic int from = i + int'(pop);
+          if (from < QUEUE_DEPTH) begin
+            age[i] <= (age[from] == '1) ? age[from] : age[from] + 1'b1;
+          end
+        end
+        if (push && slot < QUEUE_DEPTH) age[slot] <= '0;
+        fill <= fill + COUNT_W'(push) - COUNT_W'(pop);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      automatic logic pop = arb_match[q] && fill != '0;
+      automatic int slot = int'(fill) - int'(pop);
+
+      if (arb_match[q]) popped_payload <= payload[0];
+      for (int i = 0; i < QUEUE_DEPTH; i++) begin
+        if (pop && i + 1 < QUEUE_DEPTH) payload[i] <= payload[i+1];
+      end
+      if (push && slot < QUEUE_DEPTH) payload[slot] <= push_data;
+    end
+
+    a_entry_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill != '0 |-> age[0] < AGE_W'(ENTRY_BOUND));
+
+    a_entry_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        match_q[q] |-> arb_bank_payload[BANK*PAYLOAD_W+:PAYLOAD_W] == popped_payload);
+  end
+
+  // ---------------------------------------------------------------------------
   // Idle
   // ---------------------------------------------------------------------------
   a_idle_exact :
@@ -163,19 +238,22 @@ bind ao_arbiter ao_arbiter_checker #(
     .LANES      (LANES),
     .BANKS      (BANKS),
     .QUEUE_DEPTH(QUEUE_DEPTH),
+    .PAYLOAD_W  (PAYLOAD_W),
     .PORTS      (PORTS),
     .LANE_W     (LANE_W),
     .BANK_W     (BANK_W)
 ) u_arbiter_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .push_valid    (push_valid),
-    .push_bank     (push_bank),
-    .arb_full      (arb_full),
-    .arb_bank_valid(arb_bank_valid),
-    .arb_bank_lane (arb_bank_lane),
-    .arb_idle      (arb_idle),
-    .arb_count     (arb_count),
-    .arb_request   (arb_request),
-    .arb_match     (arb_match)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .push_valid      (push_valid),
+    .push_bank       (push_bank),
+    .push_payload    (push_payload),
+    .arb_full        (arb_full),
+    .arb_bank_valid  (arb_bank_valid),
+    .arb_bank_lane   (arb_bank_lane),
+    .arb_bank_payload(arb_bank_payload),
+    .arb_idle        (arb_idle),
+    .arb_count       (arb_count),
+    .arb_request     (arb_request),
+    .arb_match       (arb_match)
 );

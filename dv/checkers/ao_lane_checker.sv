@@ -51,7 +51,18 @@ module ao_lane_checker #(
     input logic                      bwd_queue_full,
     input logic                      bwd_queue_empty,
     input logic                      bwd_fifo_push,
-    input logic                      bwd_fifo_full
+    input logic                      bwd_fifo_full,
+    input logic [               1:0] alloc_tag,
+    input logic                      fwd_start,
+    input logic [               1:0] fwd_queue_head,
+    input logic                      fwd_done_valid,
+    input logic                      fwd_done_last,
+    input logic [               1:0] fwd_done_tag,
+    input logic                      bwd_start,
+    input logic [               1:0] bwd_queue_head,
+    input logic                      bwd_done_valid,
+    input logic                      bwd_done_last,
+    input logic [               1:0] bwd_done_tag
 );
 
   localparam logic [2:0] SLOT_FREE = 3'd0;
@@ -168,6 +179,219 @@ module ao_lane_checker #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Life of each slot
+  // ---------------------------------------------------------------------------
+  // Every event of a record is counted from its accept. The event and the
+  // state it must find are registered together and compared a cycle later.
+  localparam int SLOTS = 4;
+
+  wire [1:0] img_tag = lan_img_entry[BANK_AW+25+:2];
+  wire [1:0] rat_tag = lan_rat_entry[1:0];
+
+  logic [SLOTS-1:0] live;
+  logic [      1:0] fwd_starts   [SLOTS];
+  logic [SLOTS-1:0] fwd_ended;
+  logic [      1:0] ratio_grants [SLOTS];
+  logic [      1:0] ratio_returns[SLOTS];
+  logic [      1:0] bwd_starts   [SLOTS];
+  logic [SLOTS-1:0] bwd_ended;
+  logic [     10:0] reads_out    [SLOTS];
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    wire       accept_here = ctl_rec_valid && lan_rec_ready && alloc_tag == 2'(s);
+    wire       fwd_start_here = fwd_start && fwd_queue_head == 2'(s);
+    wire       img_push_here = lan_img_valid != '0 && img_tag == 2'(s);
+    wire       fwd_end_here = fwd_done_valid && fwd_done_last && fwd_done_tag == 2'(s);
+    wire       offer_here = lan_rat_valid && rat_tag == 2'(s);
+    wire       grant_here = rat_grant && offer_here;
+    wire       ratio_return_here = rat_ret_valid && rat_ret_tag == 2'(s);
+    wire       bwd_start_here = bwd_start && bwd_queue_head == 2'(s);
+    wire       bwd_end_here = bwd_done_valid && bwd_done_last && bwd_done_tag == 2'(s);
+    wire       freed_here = live[s] && slot_state[s] == SLOT_FREE;
+    wire [2:0] pushed = 3'(lan_img_valid[0]) + 3'(lan_img_valid[1])
+        + 3'(lan_img_valid[2]) + 3'(lan_img_valid[3]);
+    logic [2:0] returned;
+
+    always_comb begin
+      returned = '0;
+      for (int p = 0; p < 4; p++) begin
+        if (ret_valid[p] && ret_entry[p*43+25+:2] == 2'(s)) returned = returned + 1'b1;
+      end
+    end
+
+    logic accept_q;
+    logic accept_free_q;
+    logic fwd_start_q;
+    logic fwd_start_ok_q;
+    logic img_push_q;
+    logic img_push_ok_q;
+    logic fwd_end_q;
+    logic fwd_end_ok_q;
+    logic offer_q;
+    logic offer_ok_q;
+    logic bwd_start_q;
+    logic bwd_start_ok_q;
+    logic bwd_end_q;
+    logic bwd_end_ok_q;
+    logic freed_q;
+    logic freed_ok_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        live[s]          <= 1'b0;
+        fwd_starts[s]    <= '0;
+        fwd_ended[s]     <= 1'b0;
+        ratio_grants[s]  <= '0;
+        ratio_returns[s] <= '0;
+        bwd_starts[s]    <= '0;
+        bwd_ended[s]     <= 1'b0;
+        reads_out[s]     <= '0;
+        accept_q         <= 1'b0;
+        fwd_start_q      <= 1'b0;
+        img_push_q       <= 1'b0;
+        fwd_end_q        <= 1'b0;
+        offer_q          <= 1'b0;
+        bwd_start_q      <= 1'b0;
+        bwd_end_q        <= 1'b0;
+        freed_q          <= 1'b0;
+      end else begin
+        // Events checked against the state they find
+        accept_q       <= accept_here;
+        accept_free_q  <= !live[s] || freed_here;
+        fwd_start_q    <= live[s] && !freed_here && fwd_start_here;
+        fwd_start_ok_q <= fwd_starts[s] == '0;
+        img_push_q     <= live[s] && !freed_here && img_push_here;
+        img_push_ok_q  <= fwd_starts[s] == 2'd1 && !fwd_ended[s];
+        fwd_end_q      <= live[s] && !freed_here && fwd_end_here;
+        fwd_end_ok_q   <= fwd_starts[s] == 2'd1 && !fwd_ended[s];
+        offer_q        <= live[s] && !freed_here && offer_here;
+        offer_ok_q     <= fwd_ended[s] && reads_out[s] == '0 && ratio_grants[s] == '0;
+        bwd_start_q    <= live[s] && !freed_here && bwd_start_here;
+        bwd_start_ok_q <= bwd_starts[s] == '0 && (SENS != 0 || ratio_returns[s] == 2'd1);
+        bwd_end_q      <= live[s] && !freed_here && bwd_end_here;
+        bwd_end_ok_q   <= bwd_starts[s] == 2'd1 && !bwd_ended[s];
+        freed_q        <= freed_here;
+        freed_ok_q     <= bwd_starts[s] == 2'd1 && bwd_ended[s] && (SENS != 0 ||
+            (fwd_starts[s] == 2'd1 && fwd_ended[s] &&
+             ratio_grants[s] == 2'd1 && ratio_returns[s] == 2'd1));
+
+        // Reads outstanding, whatever the slot state
+        reads_out[s] <= reads_out[s] - 11'(returned) + ((img_tag == 2'(s)) ? 11'(pushed) : '0);
+
+        // Counts since the accept
+        if (accept_here) begin
+          live[s]          <= 1'b1;
+          fwd_starts[s]    <= '0;
+          fwd_ended[s]     <= 1'b0;
+          ratio_grants[s]  <= '0;
+          ratio_returns[s] <= '0;
+          bwd_starts[s]    <= '0;
+          bwd_ended[s]     <= 1'b0;
+        end else if (freed_here) begin
+          live[s] <= 1'b0;
+        end else if (live[s]) begin
+          if (fwd_start_here && fwd_starts[s] != '1) fwd_starts[s] <= fwd_starts[s] + 1'b1;
+          if (fwd_end_here) fwd_ended[s] <= 1'b1;
+          if (grant_here && ratio_grants[s] != '1) ratio_grants[s] <= ratio_grants[s] + 1'b1;
+          if (ratio_return_here && ratio_returns[s] != '1) begin
+            ratio_returns[s] <= ratio_returns[s] + 1'b1;
+          end
+          if (bwd_start_here && bwd_starts[s] != '1) bwd_starts[s] <= bwd_starts[s] + 1'b1;
+          if (bwd_end_here) bwd_ended[s] <= 1'b1;
+        end
+      end
+    end
+
+    a_slot_owned_once :
+    assert property (@(posedge clk) disable iff (!rst_n) accept_q |-> accept_free_q);
+
+    a_forward_once :
+    assert property (@(posedge clk) disable iff (!rst_n) fwd_start_q |-> fwd_start_ok_q);
+
+    a_read_in_forward :
+    assert property (@(posedge clk) disable iff (!rst_n) img_push_q |-> img_push_ok_q);
+
+    a_forward_ends_once :
+    assert property (@(posedge clk) disable iff (!rst_n) fwd_end_q |-> fwd_end_ok_q);
+
+    a_ratio_after_forward :
+    assert property (@(posedge clk) disable iff (!rst_n) offer_q |-> offer_ok_q);
+
+    a_backward_once :
+    assert property (@(posedge clk) disable iff (!rst_n) bwd_start_q |-> bwd_start_ok_q);
+
+    a_backward_ends_once :
+    assert property (@(posedge clk) disable iff (!rst_n) bwd_end_q |-> bwd_end_ok_q);
+
+    a_free_after_passes :
+    assert property (@(posedge clk) disable iff (!rst_n) freed_q |-> freed_ok_q);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pass service order
+  // ---------------------------------------------------------------------------
+  // Each pass serves its records in start order. Image reads and done flags
+  // belong to the oldest record in service, and the last done flag ends it.
+  logic [1:0] fwd_served[SLOTS];
+  logic [1:0] bwd_served[SLOTS];
+  logic [2:0] fwd_in_service;
+  logic [2:0] bwd_in_service;
+  logic       read_push_q;
+  logic       read_push_ok_q;
+  logic       fwd_done_q;
+  logic       fwd_done_ok_q;
+  logic       bwd_done_q;
+  logic       bwd_done_ok_q;
+
+  wire        fwd_finish = fwd_done_valid && fwd_done_last;
+  wire        bwd_finish = bwd_done_valid && bwd_done_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_in_service <= '0;
+      bwd_in_service <= '0;
+      read_push_q    <= 1'b0;
+      fwd_done_q     <= 1'b0;
+      bwd_done_q     <= 1'b0;
+    end else begin
+      fwd_in_service <= fwd_in_service + 3'(fwd_start) - 3'(fwd_finish && fwd_in_service != '0);
+      bwd_in_service <= bwd_in_service + 3'(bwd_start) - 3'(bwd_finish && bwd_in_service != '0);
+      read_push_q    <= lan_img_valid != '0;
+      read_push_ok_q <= fwd_in_service != '0 && img_tag == fwd_served[0];
+      fwd_done_q     <= fwd_done_valid;
+      fwd_done_ok_q  <= fwd_in_service != '0 && fwd_done_tag == fwd_served[0];
+      bwd_done_q     <= bwd_done_valid;
+      bwd_done_ok_q  <= bwd_in_service != '0 && bwd_done_tag == bwd_served[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e + 1 < SLOTS; e++) begin
+      if (fwd_finish) fwd_served[e] <= fwd_served[e+1];
+      if (bwd_finish) bwd_served[e] <= bwd_served[e+1];
+    end
+    if (fwd_start && int'(fwd_in_service) - int'(fwd_finish) < SLOTS) begin
+      fwd_served[2'(fwd_in_service - 3'(fwd_finish))] <= fwd_queue_head;
+    end
+    if (bwd_start && int'(bwd_in_service) - int'(bwd_finish) < SLOTS) begin
+      bwd_served[2'(bwd_in_service - 3'(bwd_finish))] <= bwd_queue_head;
+    end
+  end
+
+  a_service_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(fwd_in_service) <= SLOTS && int'(bwd_in_service) <= SLOTS);
+
+  a_read_oldest_record :
+  assert property (@(posedge clk) disable iff (!rst_n) read_push_q |-> read_push_ok_q);
+
+  a_forward_done_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_done_q |-> fwd_done_ok_q);
+
+  a_backward_done_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) bwd_done_q |-> bwd_done_ok_q);
+
 endmodule
 
 bind ao_lane ao_lane_checker #(
@@ -220,5 +444,16 @@ bind ao_lane ao_lane_checker #(
     .bwd_queue_full (bwd_queue_full),
     .bwd_queue_empty(bwd_queue_empty),
     .bwd_fifo_push  (u_inc.u_issue.iss_in_valid),
-    .bwd_fifo_full  (u_inc.u_issue.iss_fifo_full)
+    .bwd_fifo_full  (u_inc.u_issue.iss_fifo_full),
+    .alloc_tag      (alloc_tag),
+    .fwd_start      (fwd_start),
+    .fwd_queue_head (fwd_queue_head),
+    .fwd_done_valid (fwd_done_valid),
+    .fwd_done_last  (fwd_done_last),
+    .fwd_done_tag   (fwd_done_tag),
+    .bwd_start      (bwd_start),
+    .bwd_queue_head (bwd_queue_head),
+    .bwd_done_valid (bwd_done_valid),
+    .bwd_done_last  (bwd_done_last),
+    .bwd_done_tag   (bwd_done_tag)
 );

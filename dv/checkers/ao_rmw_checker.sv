@@ -12,10 +12,13 @@ module ao_rmw_checker #(
     input logic                     arb_bank_valid,
     input logic [BANK_AW+ACC_W-1:0] arb_bank_payload,
     input logic                     dir_sel,
+    input logic                     dir_rd_en,
+    input logic [      BANK_AW-1:0] dir_rd_addr,
     input logic                     dir_wr_en,
     input logic [      BANK_AW-1:0] dir_wr_addr,
     input logic [        ACC_W-1:0] dir_wr_data,
     input logic [        ACC_W-1:0] dir_wr_mask,
+    input logic [        ACC_W-1:0] rmw_rd_data,
     input logic                     rmw_valid_wb,
     input logic [      BANK_AW-1:0] rmw_addr_wb,
     input logic [        ACC_W-1:0] rmw_data_wb,
@@ -92,6 +95,62 @@ module ao_rmw_checker #(
   a_sat_exact :
   assert property (@(posedge clk) disable iff (!rst_n) sat_ok);
 
+  // ---------------------------------------------------------------------------
+  // Increments in flight
+  // ---------------------------------------------------------------------------
+  // issue_line[k] holds the increments issued k + 1 cycles ago. The idle flag
+  // is compared one cycle late, against a registered copy, so the property
+  // reads flops only.
+  logic [RAM_LATENCY:0] issue_line;
+  logic [RAM_LATENCY:0] issue_line_q;
+  logic                 idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_line   <= '0;
+      issue_line_q <= '0;
+      idle_q       <= 1'b1;
+    end else begin
+      issue_line   <= {issue_line[RAM_LATENCY-1:0], arb_bank_valid && !dir_sel};
+      issue_line_q <= issue_line;
+      idle_q       <= rmw_idle;
+    end
+  end
+
+  a_idle_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) idle_q == (issue_line_q == '0));
+
+  a_inc_pulse_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_inc_pulse == issue_line[RAM_LATENCY]);
+
+  // ---------------------------------------------------------------------------
+  // Direct reads against the shadow
+  // ---------------------------------------------------------------------------
+  // A read returns the word as it was before a write in the same cycle. The
+  // data is registered once more before the compare.
+  logic [RAM_LATENCY:0] read_line;
+  logic [  ACC_W-1:0] read_expected [RAM_LATENCY+1];
+  logic [  ACC_W-1:0] read_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_line <= '0;
+    end else begin
+      read_line <= {read_line[RAM_LATENCY-1:0],
+                    dir_sel && dir_rd_en && known[dir_rd_addr] == ACC_MAX};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_expected[0] <= shadow[dir_rd_addr];
+    for (int i = 1; i <= RAM_LATENCY; i++) read_expected[i] <= read_expected[i-1];
+    read_data_q <= rmw_rd_data;
+  end
+
+  a_direct_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_line[RAM_LATENCY] |-> read_data_q == read_expected[RAM_LATENCY]);
+
 endmodule
 
 bind ao_rmw ao_rmw_checker #(
@@ -105,10 +164,13 @@ bind ao_rmw ao_rmw_checker #(
     .arb_bank_valid  (arb_bank_valid),
     .arb_bank_payload(arb_bank_payload),
     .dir_sel         (dir_sel),
+    .dir_rd_en       (dir_rd_en),
+    .dir_rd_addr     (dir_rd_addr),
     .dir_wr_en       (dir_wr_en),
     .dir_wr_addr     (dir_wr_addr),
     .dir_wr_data     (dir_wr_data),
     .dir_wr_mask     (dir_wr_mask),
+    .rmw_rd_data     (rmw_rd_data),
     .rmw_valid_wb    (rmw_valid_wb),
     .rmw_addr_wb     (rmw_addr_wb),
     .rmw_data_wb     (rmw_data_wb),

@@ -149,6 +149,75 @@ module ao_screen_checker #(
   assert property (@(posedge clk) disable iff (after_reset)
       out_push |=> accepted_add != 0 || subset_add != 0);
 
+  // ---------------------------------------------------------------------------
+  // Forwarded words in order
+  // ---------------------------------------------------------------------------
+  // Each taken word is followed to its count three cycles later. A word
+  // counted as accepted or as a subset marker joins the expected queue, and
+  // every other word must never leave. The word is pushed one cycle before its
+  // count shows, so a pop in that cycle takes it straight from the line.
+  localparam integer ENTRY_W = PAYLOAD_W + 1;
+
+  wire                 pop = scr_valid && set_ready;
+  wire                 forward_add = accepted_add != 0 || subset_add != 0;
+
+  reg  [  EVENT_W-1:0] take_word   [3];
+  reg  [OUT_COUNT_W-1:0] forward_held;
+  reg  [  ENTRY_W-1:0] expected_entry[OUT_DEPTH];
+  reg                  popped_q;
+  reg  [  ENTRY_W-1:0] popped_expected_q;
+  reg  [  ENTRY_W-1:0] popped_seen_q;
+
+  wire [  EVENT_W-1:0] count_word = take_word[2];
+  wire                 count_subset =
+      count_word[AO_EV_KIND_MSB:AO_EV_KIND_LSB] == AO_KIND_MARKER &&
+      count_word[AO_MK_CODE_MSB:AO_MK_CODE_LSB] == AO_MARK_SUBSET_END;
+  wire [  ENTRY_W-1:0] count_entry = {
+    count_subset,
+    count_word[AO_EV_RING_A_MSB:AO_EV_RING_A_LSB],
+    count_word[AO_EV_INDEX_A_MSB:AO_EV_INDEX_A_LSB],
+    count_word[AO_EV_RING_B_MSB:AO_EV_RING_B_LSB],
+    count_word[AO_EV_INDEX_B_MSB:AO_EV_INDEX_B_LSB],
+    count_word[AO_EV_TOF_MSB:AO_EV_TOF_LSB],
+    count_word[AO_EV_MULT_MSB:AO_EV_MULT_LSB],
+    count_word[AO_EV_ADD_MSB:AO_EV_ADD_LSB]
+  };
+
+  always @(posedge clk) begin
+    take_word[0] <= s_axis_event_tdata;
+    take_word[1] <= take_word[0];
+    take_word[2] <= take_word[1];
+  end
+
+  always @(posedge clk or negedge rst_n) begin : expected_queue
+    integer entry;
+    integer slot;
+    if (!rst_n) begin
+      forward_held <= {OUT_COUNT_W{1'b0}};
+      popped_q     <= 1'b0;
+    end else begin
+      slot = int'(forward_held) - int'(pop && forward_held != 0);
+      for (entry = 0; entry + 1 < OUT_DEPTH; entry = entry + 1) begin
+        if (pop && forward_held != 0) expected_entry[entry] <= expected_entry[entry+1];
+      end
+      if (forward_add && !(pop && forward_held == 0) && slot < OUT_DEPTH) begin
+        expected_entry[slot] <= count_entry;
+      end
+      forward_held      <= forward_held + OUT_COUNT_W'(forward_add) - OUT_COUNT_W'(pop);
+      popped_q          <= pop;
+      popped_expected_q <= (forward_held != 0) ? expected_entry[0] : count_entry;
+      popped_seen_q     <= {scr_marker, scr_payload};
+    end
+  end
+
+  a_held_is_forwarded :
+  assert property (@(posedge clk) disable iff (after_reset)
+      out_count == forward_held + OUT_COUNT_W'(forward_add));
+
+  a_forward_in_order :
+  assert property (@(posedge clk) disable iff (after_reset)
+      popped_q |-> popped_seen_q == popped_expected_q);
+
 endmodule
 
 bind ao_screen ao_screen_checker #(
