@@ -22,7 +22,13 @@ FORMAL_RUNS := $(foreach p,$(FORMAL_PROOFS),$(addprefix formal-$(p)-,$(FORMAL_TA
 # A task passes only on the solver's own pass status, so a failed, unknown,
 # timed-out or broken task stops the target. TMPDIR is set to /tmp because ABC
 # can hang when the path is long.
-formal: $(FORMAL_RUNS)
+FORMAL_JOBS ?= $(shell nproc)
+
+formal:
+	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-all
+
+.PHONY: formal-all
+formal-all: $(FORMAL_RUNS)
 
 $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
