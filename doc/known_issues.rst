@@ -50,4 +50,22 @@ known issue and does not fail ``make test``.
                                                       different numbers of entries in the two simulators,
                                                       although both pass. Some testbench step depends on
                                                       evaluation order.
+   8    Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio
+                                                      unit in one cycle is reached by ``top_ratio_burst`` with
+                                                      its fixed seed only. Records are dispatched about every
+                                                      second cycle, so the four forward passes must end in the
+                                                      same cycle, and a variant of the case missed it.
+   9    Lane proof is layered                         The lane's slot life is proved unbounded in two layers
+                                                      with the stepper arithmetic cut to free values, and the
+                                                      whole lane only for 20 cycles. Completion is proved as a
+                                                      safety property, so a record that never finishes is not
+                                                      reported by the proof. The screen is proved for the
+                                                      recon build only.
+   10   Mutants resolved outside the suite            M04 (counter saturation value) is waived because a
+                                                      counter saturates only after 2^32 events. M34 was shown
+                                                      equivalent with Yosys's equivalence commands, because
+                                                      eqy could not match the renamed beat address.
+   11   Throughput runs outside CI                    ``make throughput`` takes about 15 minutes on 8 cores
+                                                      (case writing, a full-size build and the run), so CI
+                                                      does not run it. ``make throughput-pnr`` takes about 3.
    ==== ============================================= ==========================================================

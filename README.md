@@ -80,7 +80,9 @@ versions, are listed in `tools/README.rst`.
 | Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (top_rejects_robust) |
 | Clock, synthesis layout estimate, pnr and full size | 384 MHz | +34 ps and +99 ps slack | `make synth-pnr`, `make synth` |
 | Matching loop at two iterations | 384 MHz | +690 ps slack | `make synth-pnr` |
-| Line and branch coverage of the RTL | 90% | 98.1% and 98.6% | `make coverage` |
+| Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
+| Test plan cover points | all | 130 of 130 | `make coverage` |
+| Mutants killed or proved equivalent | 30, at most two waived | 28 killed, 1 equivalent, 1 waived | `make mutants` |
 
 Synthesis counts and per-unit paths are in `syn/README.rst`, the proofs in
 `dv/formal/README.rst`, the mutation results in `dv/mutants/README.rst` and
