@@ -76,76 +76,14 @@ module tb_top;
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
+  // Both builds share one instance; the sens build has no inverse
+  // sensitivity port group.
 `ifdef AO_SENS
-  ao_sens #(
-      .NX         (CFG_NX),
-      .NY         (CFG_NY),
-      .NZ         (CFG_NZ),
-      .LANES      (LANES),
-      .BANKS      (CFG_BANKS),
-      .RAM_LATENCY(RAM_LATENCY),
-      .QUEUE_DEPTH(CFG_QUEUE_DEPTH),
-      .MATCH_ITER (CFG_MATCH_ITER)
-  ) u_dut (
-      .aclk               (aclk),
-      .aresetn            (sys.aresetn),
-      .s_axis_event_tdata (event_bus.tdata[127:0]),
-      .s_axis_event_tvalid(event_bus.tvalid),
-      .s_axis_event_tready(event_bus.tready),
-      .s_axil_awaddr      (axil_bus.awaddr),
-      .s_axil_awvalid     (axil_bus.awvalid),
-      .s_axil_awready     (axil_bus.awready),
-      .s_axil_wdata       (axil_bus.wdata),
-      .s_axil_wstrb       (axil_bus.wstrb),
-      .s_axil_wvalid      (axil_bus.wvalid),
-      .s_axil_wready      (axil_bus.wready),
-      .s_axil_bresp       (axil_bus.bresp),
-      .s_axil_bvalid      (axil_bus.bvalid),
-      .s_axil_bready      (axil_bus.bready),
-      .s_axil_araddr      (axil_bus.araddr),
-      .s_axil_arvalid     (axil_bus.arvalid),
-      .s_axil_arready     (axil_bus.arready),
-      .s_axil_rdata       (axil_bus.rdata),
-      .s_axil_rresp       (axil_bus.rresp),
-      .s_axil_rvalid      (axil_bus.rvalid),
-      .s_axil_rready      (axil_bus.rready),
-      .s_axi_awid         (axi_bus.awid),
-      .s_axi_awaddr       (axi_bus.awaddr),
-      .s_axi_awlen        (axi_bus.awlen),
-      .s_axi_awsize       (axi_bus.awsize),
-      .s_axi_awburst      (axi_bus.awburst),
-      .s_axi_awvalid      (axi_bus.awvalid),
-      .s_axi_awready      (axi_bus.awready),
-      .s_axi_wdata        (axi_bus.wdata),
-      .s_axi_wstrb        (axi_bus.wstrb),
-      .s_axi_wlast        (axi_bus.wlast),
-      .s_axi_wvalid       (axi_bus.wvalid),
-      .s_axi_wready       (axi_bus.wready),
-      .s_axi_bid          (axi_bus.bid),
-      .s_axi_bresp        (axi_bus.bresp),
-      .s_axi_bvalid       (axi_bus.bvalid),
-      .s_axi_bready       (axi_bus.bready),
-      .s_axi_arid         (axi_bus.arid),
-      .s_axi_araddr       (axi_bus.araddr),
-      .s_axi_arlen        (axi_bus.arlen),
-      .s_axi_arsize       (axi_bus.arsize),
-      .s_axi_arburst      (axi_bus.arburst),
-      .s_axi_arvalid      (axi_bus.arvalid),
-      .s_axi_arready      (axi_bus.arready),
-      .s_axi_rid          (axi_bus.rid),
-      .s_axi_rdata        (axi_bus.rdata),
-      .s_axi_rresp        (axi_bus.rresp),
-      .s_axi_rlast        (axi_bus.rlast),
-      .s_axi_rvalid       (axi_bus.rvalid),
-      .s_axi_rready       (axi_bus.rready),
-      .m_axis_image_tdata (image_bus.tdata),
-      .m_axis_image_tvalid(image_bus.tvalid),
-      .m_axis_image_tready(image_bus.tready),
-      .m_axis_image_tlast (image_bus.tlast),
-      .irq                (sys.irq)
-  );
+`define AO_DUT_MODULE ao_sens
 `else
-  ao_recon #(
+`define AO_DUT_MODULE ao_recon
+`endif
+  `AO_DUT_MODULE #(
       .NX         (CFG_NX),
       .NY         (CFG_NY),
       .NZ         (CFG_NZ),
@@ -206,17 +144,19 @@ module tb_top;
       .s_axi_rlast          (axi_bus.rlast),
       .s_axi_rvalid         (axi_bus.rvalid),
       .s_axi_rready         (axi_bus.rready),
+`ifndef AO_SENS
       .s_axis_invsens_tdata (invsens_bus.tdata),
       .s_axis_invsens_tvalid(invsens_bus.tvalid),
       .s_axis_invsens_tready(invsens_bus.tready),
       .s_axis_invsens_tlast (invsens_bus.tlast),
+`endif
       .m_axis_image_tdata   (image_bus.tdata),
       .m_axis_image_tvalid  (image_bus.tvalid),
       .m_axis_image_tready  (image_bus.tready),
       .m_axis_image_tlast   (image_bus.tlast),
       .irq                  (sys.irq)
   );
-`endif
+
 
   // ---------------------------------------------------------------------------
   // Test components
