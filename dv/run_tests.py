@@ -38,13 +38,21 @@ def parse_suite(path):
     return tests
 
 
-def generate_case(name, build):
-    out = os.path.join(build, "cases", name)
-    source = os.path.join(ROOT, "dv", "tests", "cases", name + ".json")
+def case_dir(build, name):
+    return os.path.join(build, "cases", name)
+
+
+def run_model(*args):
     env = dict(os.environ, PYTHONPATH=os.path.join(ROOT, "dv", "model"))
-    result = subprocess.run(
-        [sys.executable, "-m", "ao_model.gen_case", source, out],
+    return subprocess.run(
+        [sys.executable, "-m"] + list(args),
         cwd=ROOT, env=env, capture_output=True, text=True, timeout=TIMEOUT_S)
+
+
+def generate_case(name, build):
+    out = case_dir(build, name)
+    source = os.path.join(ROOT, "dv", "tests", "cases", name + ".json")
+    result = run_model("ao_model.gen_case", source, out)
     if result.returncode != 0:
         raise RuntimeError("case generation failed for %s:\n%s%s"
                            % (name, result.stdout, result.stderr))
@@ -52,20 +60,16 @@ def generate_case(name, build):
 
 
 def ratio_log(test, build):
-    return os.path.join(build, "cases", test["case"],
+    return os.path.join(case_dir(build, test["case"]),
                         "ratio_%s.txt" % test["name"])
 
 
 def ratio_check(test, build):
     # The sens build has no ratio unit, so its cases carry no expected file
-    expected = os.path.join(build, "cases", test["case"], "ratio_expected.txt")
+    expected = os.path.join(case_dir(build, test["case"]), "ratio_expected.txt")
     if not os.path.exists(expected):
         return True, ""
-    env = dict(os.environ, PYTHONPATH=os.path.join(ROOT, "dv", "model"))
-    result = subprocess.run(
-        [sys.executable, "-m", "ao_model.ratio_check", expected,
-         ratio_log(test, build)],
-        cwd=ROOT, env=env, capture_output=True, text=True, timeout=TIMEOUT_S)
+    result = run_model("ao_model.ratio_check", expected, ratio_log(test, build))
     return result.returncode == 0, result.stdout + result.stderr
 
 
@@ -75,12 +79,12 @@ def command(test, build):
         raise RuntimeError("SIM_TEMPLATE is not set")
     defines = [d for d in test.get("defines", "").split(",") if d]
     plusargs = [p for p in test.get("plusargs", "").split(",") if p]
+    sens = "AO_SENS" in defines
     if test["kind"] == "case":
-        sens = "AO_SENS" in defines
         files = [SENS_FILES if sens else TOP_FILES[0]] + TOP_FILES[1:]
         top = "tb_top"
-        case_dir = os.path.join(build, "cases", test["case"])
-        plusargs.append("+case=" + os.path.join(case_dir, "script.txt"))
+        plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
+                                                "script.txt"))
         plusargs.append("+ratio_log=" + ratio_log(test, build))
     else:
         files = test["files"].split(",")
@@ -90,8 +94,7 @@ def command(test, build):
         if not init:
             raise RuntimeError("SIM_RANDOM_INIT is not set")
         plusargs.insert(0, init.format(seed=test.get("seed", "1"),
-                                       dut="ao_sens" if "AO_SENS" in defines
-                                       else "ao_recon"))
+                                       dut="ao_sens" if sens else "ao_recon"))
     return template.format(
         defines=" ".join("+define+" + d for d in defines),
         files=" ".join("-f " + f for f in files),
