@@ -79,9 +79,9 @@ module tb_top;
   // Both builds share one instance; the sens build has no inverse
   // sensitivity port group.
 `ifdef AO_SENS
-`define AO_DUT_MODULE ao_sens
+  `define AO_DUT_MODULE ao_sens
 `else
-`define AO_DUT_MODULE ao_recon
+  `define AO_DUT_MODULE ao_recon
 `endif
   `AO_DUT_MODULE #(
       .NX         (CFG_NX),
