@@ -45,9 +45,6 @@ module ao_control (
 
   parameter integer LANES = 4;
 
-  // Read the defines afresh past their include guard, so that every module
-  // gets its own copy of the localparams.
-  `undef AO_DEFS_VH
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -11,9 +11,7 @@ module ao_fnorm #(
     fn_zero
 );
 
-  // Read the defines afresh past their include guard, so that every module
-  // gets its own copy of the localparams. Most of them go unused here.
-  `undef AO_DEFS_VH
+  // Most of the shared constants go unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

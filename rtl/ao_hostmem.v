@@ -60,9 +60,6 @@ module ao_hostmem (
   parameter integer RAM_LATENCY = 1;
   parameter integer SENS = 0;
 
-  // Read the defines afresh past their include guard, so that every module
-  // gets its own copy of the localparams.
-  `undef AO_DEFS_VH
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

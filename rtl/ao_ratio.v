@@ -23,7 +23,6 @@ module ao_ratio #(
     output wire                   rat_idle
 );
 
-  `undef AO_DEFS_VH
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -7,9 +7,7 @@ module ao_recip_seed_rom (
     srom_seed
 );
 
-  // Read the defines afresh past their include guard, so that every module
-  // gets its own copy of the localparams. Most of them go unused here.
-  `undef AO_DEFS_VH
+  // Most of the shared constants go unused here.
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -54,7 +54,6 @@ module ao_sweep #(
     output wire                     swp_busy
 );
 
-  `undef AO_DEFS_VH
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -10,7 +10,6 @@ module ao_sweep_sens (
     output reg         [15:0] sen_out
 );
 
-  `undef AO_DEFS_VH
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

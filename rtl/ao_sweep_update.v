@@ -12,7 +12,6 @@ module ao_sweep_update (
     output reg         upd_sat
 );
 
-  `undef AO_DEFS_VH
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
