@@ -11,6 +11,7 @@ include dv/mutants/mutants.mk
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 BUILDS := recon sens
+SIM_BUILD ?= build/sim
 
 VERILATOR_LINT = verilator --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt
 SLANG_LINT     = slang --quiet -Irtl/include
@@ -39,7 +40,7 @@ model-test:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
 
 sim-test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+	$(PYTHON) dv/run_tests.py --build $(SIM_BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf build

@@ -33,6 +33,7 @@ $(PERF_DIR)/cases/throughput/script.txt: $(PERF_CASE) $(wildcard dv/model/ao_mod
 	PYTHONPATH=dv/model $(PERF_PYTHON) dv/perf/gen_throughput.py $(PERF_CASE) $(@D)
 
 $(PERF_DIR)/full/Vtb_top: $(PERF_DEPS)
+	mkdir -p $(@D)
 	$(PERF_VERILATOR) +define+AO_CFG_FULL -Mdir $(@D)
 
 # -----------------------------------------------------------------------------
@@ -51,4 +52,5 @@ $(PERF_DIR)/cases/throughput_pnr/script.txt: $(PERF_CASE) $(wildcard dv/model/ao
 	    --reduced
 
 $(PERF_DIR)/pnr/Vtb_top: $(PERF_DEPS)
+	mkdir -p $(@D)
 	$(PERF_VERILATOR) -Mdir $(@D)
