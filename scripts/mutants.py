@@ -4,6 +4,7 @@
 # =============================================================================
 import argparse
 import concurrent.futures
+import fnmatch
 import glob
 import hashlib
 import os
@@ -23,28 +24,46 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new",
            "test", "result"]
 EXCLUDED = {"ao_recon.v", "ao_sens.v", "ao_recip_seed_rom.v", "ao_length_rom.v",
             "ao_ram_1r1w.v", "ao_reset_sync.v"}
-PER_CLASS = 15
-PER_FILE = 2
+UNIT_MIN = 3
+UNIT_MIN_OF = {"ao_arbiter": 5, "ao_rmw": 5, "ao_lane_fsum": 5}
+GROUP_MIN = {"ao_setup": 8}
+FOCUS_PER_UNIT = 2
 RUN_TIMEOUT_S = 900
 WATCHDOG_FACTOR = 3
 LOG_TAIL = 1 << 20
+DONE = ("killed", "equivalent", "waived", "no build", "line gone")
 
 # -----------------------------------------------------------------------------
 # Test of each unit
 # -----------------------------------------------------------------------------
+# A unit missing here takes the entry of its group (ao_setup_clip takes
+# ao_setup), and failing that the default.
 UNIT_TESTS = {
     "ao_arbiter": "unit_arbiter_*",
-    "ao_rmw": "unit_rmw_*",
+    "ao_rmw": "unit_rmw_*,top_saturate",
     "ao_screen": "top_rejects",
     "ao_regs": "top_markers,top_rejects",
     "ao_control": "top_markers,top_framing",
     "ao_hostmem": "top_markers,top_smoke_4lane",
-    "ao_setup": "top_corners",
+    "ao_setup": "top_corners,top_steep",
     "ao_sweep": "top_framing,top_markers",
+    "ao_sweep_update": "top_smoke_4lane,top_framing",
     "ao_lane_scale": "top_sens",
     "ao_sweep_sens": "top_sens",
 }
 DEFAULT_TEST = "top_smoke_4lane"
+
+
+def group_of(unit):
+    """The longest UNIT_TESTS or GROUP_MIN key that the unit is or extends."""
+    keys = [k for k in set(UNIT_TESTS) | set(GROUP_MIN)
+            if unit == k or unit.startswith(k + "_")]
+    return max(keys, key=len) if keys else unit
+
+
+def tests_for(unit):
+    return UNIT_TESTS.get(unit, UNIT_TESTS.get(group_of(unit), DEFAULT_TEST))
+
 
 CONTROL = re.compile(
     r"(?i:state|valid|ready|count|cnt|credit|ptr|pointer|full|empty|idle|busy|"
@@ -57,6 +76,9 @@ SKIP = re.compile(r"^\s*(//|/\*|\*|`|input|output|inout|parameter|localparam|"
                   r"endtask|generate|endgenerate|for\s*\(|\$)")
 OPERAND = re.compile(r"[\w)\]}']")
 ASSIGN = re.compile(r"(?<![=!<>])<?=(?!=)")
+# Lines on forwarding, saturation, matching pointers, slot tags and rounding
+FOCUS = re.compile(r"(?i)fwd|forward|bypass|satur|clamp|ptr|pointer|slot|round|rnd|"
+                   r"(?:\b|_)(?:sat|tag)(?:\b|_)")
 SENS_BLOCKS = re.compile(r"begin\s*:\s*(g_sens|g_no_fwd)\b")
 
 # -----------------------------------------------------------------------------
@@ -134,8 +156,8 @@ sens_only = set()
 
 
 def candidates():
-    """Lines of every unit that carry a mutable operator, by class."""
-    pools = {"control": [], "data": []}
+    """Lines of every unit that carry a mutable operator, with their class."""
+    pool = []
     for path in sorted(glob.glob(os.path.join(ROOT, "rtl", "ao_*.v"))):
         name = os.path.basename(path)
         if name in EXCLUDED:
@@ -171,9 +193,10 @@ def candidates():
                 if re.match(r"\s*(wire|reg)\b", code) and "=" not in code:
                     continue
                 if sites(code):
-                    kind = "control" if CONTROL.search(code) else "data"
-                    pools[kind].append("rtl/%s:%d" % (name, number))
-    return pools
+                    pool.append({"site": "rtl/%s:%d" % (name, number), "unit": name[:-2],
+                                 "class": "control" if CONTROL.search(code) else "data",
+                                 "focus": FOCUS.search(code) is not None})
+    return pool
 
 
 def random_source(seed):
@@ -210,43 +233,87 @@ def draw(args):
     rows = [r for r in read_rows() if r["result"] not in ("no build", "line gone")]
     taken = {"%s:%s" % (r["file"], r["line"]) for r in rows}
     next_id = max([int(r["id"][1:]) for r in read_rows()] + [0]) + 1
-    source = random_source(args.seed)
+    pool = {c["site"]: c for c in candidates()}
+    shuffled = subprocess.run(["shuf", "--random-source=" + random_source(args.seed)],
+                              input="\n".join(sorted(pool)) + "\n", text=True,
+                              capture_output=True, check=True).stdout.split()
+    order = [pool[site] for site in shuffled]
+    if args.units:
+        order = [c for c in order if any(fnmatch.fnmatch(c["unit"], u)
+                                         for u in args.units.split(","))]
     scratch = os.path.join(ROOT, "build", "mutants", "draw")
-    for kind, pool in sorted(candidates().items()):
-        have = [r for r in rows if r["class"] == kind]
-        shuffled = subprocess.run(["shuf", "--random-source=" + source],
-                                  input="\n".join(pool) + "\n", text=True,
-                                  capture_output=True, check=True).stdout.split()
-        for site in shuffled:
-            if len(have) >= PER_CLASS:
-                break
-            path, number = site.rsplit(":", 1)
-            if site in taken or sum(r["file"] == path for r in have) >= PER_FILE:
-                continue
-            with open(os.path.join(ROOT, path)) as handle:
-                line = handle.readlines()[int(number) - 1].rstrip("\n")
-            code = line.split("//", 1)[0].rstrip()
-            if any(r["file"] == path and r["old"] == code.strip() for r in rows):
-                continue
-            pick = random.Random(site)
-            operator = pick.choice(sorted({s[0] for s in sites(code)}))
-            _, start, end, new = pick.choice([s for s in sites(code) if s[0] == operator])
-            unit = os.path.basename(path)[:-2]
-            row = {"id": "M%02d" % next_id, "unit": unit, "file": path,
-                   "line": number, "class": kind, "operator": operator,
-                   "old": code.strip(), "new": (code[:start] + new + code[end:]).strip(),
-                   "test": "top_sens" if site in sens_only
-                   else UNIT_TESTS.get(unit, DEFAULT_TEST), "result": "not run"}
-            shutil.rmtree(scratch, ignore_errors=True)
-            shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(scratch, "rtl"))
-            if apply(row, scratch) != "ok":
-                print("%s does not build, skipped" % site)
-                continue
-            rows.append(row)
-            have.append(row)
-            taken.add(site)
-            next_id += 1
-    rows.sort(key=lambda r: r["id"])
+
+    def line_of(site):
+        path, number = site.rsplit(":", 1)
+        with open(os.path.join(ROOT, path)) as handle:
+            return handle.readlines()[int(number) - 1].split("//", 1)[0].rstrip()
+
+    def add(candidate):
+        """Draws the fault of one line, or returns False when it does not build."""
+        nonlocal next_id
+        site, code = candidate["site"], line_of(candidate["site"])
+        path, number = site.rsplit(":", 1)
+        taken.add(site)
+        if any(r["file"] == path and r["old"] == code.strip() for r in rows):
+            return False
+        pick = random.Random(site)
+        operator = pick.choice(sorted({s[0] for s in sites(code)}))
+        _, start, end, new = pick.choice([s for s in sites(code) if s[0] == operator])
+        row = {"id": "M%02d" % next_id, "unit": candidate["unit"], "file": path,
+               "line": number, "class": candidate["class"], "operator": operator,
+               "old": code.strip(), "new": (code[:start] + new + code[end:]).strip(),
+               "test": "top_sens" if site in sens_only else tests_for(candidate["unit"]),
+               "result": "not run"}
+        shutil.rmtree(scratch, ignore_errors=True)
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(scratch, "rtl"))
+        if apply(row, scratch) != "ok":
+            print("%s does not build, skipped" % site)
+            return False
+        rows.append(row)
+        next_id += 1
+        return True
+
+    def count(unit=None, kind=None, focus=None):
+        return sum((unit is None or r["unit"] == unit) and (kind is None or r["class"] == kind)
+                   and (focus is None or (FOCUS.search(r["old"]) is not None) == focus)
+                   for r in rows)
+
+    def draw_one(unit):
+        """The next shuffled line of a unit, a focus line while the unit has
+        fewer than FOCUS_PER_UNIT, then the class that is behind overall."""
+        while True:
+            free = [c for c in order if c["unit"] == unit and c["site"] not in taken]
+            if not free:
+                return False
+            if count(unit, focus=True) < FOCUS_PER_UNIT and any(c["focus"] for c in free):
+                free = [c for c in free if c["focus"]]
+            behind = "control" if 2 * count(kind="control") < len(rows) + 1 else "data"
+            free = [c for c in free if c["class"] == behind] or free
+            if add(free[0]):
+                return True
+
+    # unit minimums
+    units = sorted({c["unit"] for c in order})
+    for unit in units:
+        while count(unit) < UNIT_MIN_OF.get(unit, UNIT_MIN) and draw_one(unit):
+            pass
+
+    # group minimums, from the unit of the group with the fewest rows
+    for group, least in sorted(GROUP_MIN.items()):
+        members = [u for u in units if group_of(u) == group]
+        while members and sum(group_of(r["unit"]) == group for r in rows) < least:
+            unit = min(members, key=lambda u: (count(u), u))
+            if not draw_one(unit):
+                members.remove(unit)
+
+    # at least half control
+    for candidate in order:
+        if 2 * count(kind="control") >= len(rows):
+            break
+        if candidate["class"] == "control" and candidate["site"] not in taken:
+            add(candidate)
+
+    rows.sort(key=lambda r: int(r["id"][1:]))
     write_rows(rows)
     print("%d rows in %s" % (len(rows), os.path.relpath(TABLE, ROOT)))
     return 0
@@ -258,14 +325,21 @@ def draw(args):
 def apply(row, copy):
     """Writes the fault into a copy and elaborates it."""
     path = os.path.join(copy, row["file"])
-    with open(path) as handle:
-        lines = handle.readlines()
+    lines = open(path).readlines() if os.path.exists(path) else []
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
-        moved = [i for i, l in enumerate(lines) if l.split("//", 1)[0].strip() == row["old"]]
+        # A line may have moved, within its file or into a file split off it
+        stem = row["file"][:-2]
+        moved = [(name, i) for name in [row["file"]] + sorted(
+                     os.path.relpath(f, copy) for f in glob.glob(
+                         os.path.join(copy, glob.escape(stem) + "_*.v")))
+                 if os.path.exists(os.path.join(copy, name))
+                 for i, l in enumerate(open(os.path.join(copy, name)))
+                 if l.split("//", 1)[0].strip() == row["old"]]
         if len(moved) != 1:
             return "line gone"
-        index = moved[0]
+        path, index = os.path.join(copy, moved[0][0]), moved[0][1]
+        lines = open(path).readlines()
     original = lines[index]
     indent = original[:len(original) - len(original.lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -285,7 +359,13 @@ def make_copy(row, build):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder),
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
     os.makedirs(os.path.join(copy, "logs"))
-    os.symlink(os.path.join(build, "cases"), os.path.join(copy, "cases"))
+    # Case files are shared, but every copy writes its own ratio logs
+    for case in glob.glob(os.path.join(build, "cases", "*", "")):
+        folder = os.path.join(copy, "cases", os.path.basename(case.rstrip("/")))
+        os.makedirs(folder)
+        for name in os.listdir(case):
+            if not name.startswith("ratio_top_"):
+                os.symlink(os.path.join(case, name), os.path.join(folder, name))
     return copy, "clean" if row["id"] == "clean" else apply(row, copy)
 
 
@@ -312,6 +392,10 @@ def simulate(test, copy):
                   and ("TEST PASSED" in text
                        or (summary and all(int(f) == 0 and int(p) > 0
                                            for p, f in summary))))
+        if passed and test["kind"] == "case":
+            passed, report = run_tests.ratio_check(test, copy)
+            with open(log, "a") as handle:
+                handle.write(report)
         started = re.search(r"^(\d+ cycles|tb_\w+: )", text, re.M)
         outcome = "pass" if passed else "fail" if started else "no build"
     except subprocess.TimeoutExpired:
@@ -357,6 +441,15 @@ def run(args):
     rows = read_rows()
     if args.only:
         rows = [r for r in rows if r["id"] in args.only.split(",")]
+    if args.pending:
+        rows = [r for r in rows if r["result"] not in DONE]
+    if args.share:
+        rank = {}
+        for row in sorted(rows, key=lambda r: int(r["id"][1:])):
+            rank[row["id"]] = sum(r["unit"] == row["unit"] for r in rows
+                                  if int(r["id"][1:]) < int(row["id"][1:]))
+        rows = [r for r in rows if rank[r["id"]] < args.share]
+    subset = len(rows) < len(read_rows())
     suite = {t["name"]: t for t in run_tests.parse_suite(os.path.join(ROOT, args.suite))}
     build = os.path.join(ROOT, args.build)
     os.makedirs(build, exist_ok=True)
@@ -422,9 +515,9 @@ def run(args):
             row["result"] = result
             print("%-4s %-14s %-8s %-14s %s" % (row["id"], row["unit"], row["class"],
                                                row["operator"], result))
-            if result not in ("killed", "equivalent", "waived", "no build", "line gone"):
+            if result not in DONE:
                 bad.append(row["id"])
-    if not args.only:
+    if not subset:
         write_rows(rows)
     else:
         done = {r["id"]: r for r in rows}
@@ -441,11 +534,15 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     p = sub.add_parser("draw")
     p.add_argument("--seed", default="anchoveta-osem mutants")
+    p.add_argument("--units", default="", help="unit patterns to draw from")
     p = sub.add_parser("run")
     p.add_argument("--suite", default="dv/tests/suite.txt")
     p.add_argument("--build", default="build/mutants")
     p.add_argument("--jobs", type=int, default=8)
-    p.add_argument("--only", default="")
+    p.add_argument("--only", default="", help="ID,ID,... rows to run")
+    p.add_argument("--pending", action="store_true", help="rows not yet resolved")
+    p.add_argument("--share", type=int, default=0,
+                   help="the first N rows of every unit")
     p.add_argument("--waive", default="")
     p.add_argument("--prove", default="",
                    help="ID:MODULE:NET+NET,... survivors to prove equivalent")

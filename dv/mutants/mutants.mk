@@ -8,6 +8,7 @@ endif
 PYTHON       ?= python3
 MUTANT_JOBS  ?= 8
 MUTANT_BUILD ?= build/mutants
+MUTANT_SHARE ?= 2
 
 # -----------------------------------------------------------------------------
 # Waived survivors, at most two, each with its reason
@@ -26,19 +27,27 @@ MUTANT_PROOFS := M34:ao_sweep:beat_wide+row_index+plane_index+row_in_plane
 mutant_comma := ,
 mutant_empty :=
 mutant_space := $(mutant_empty) $(mutant_empty)
+mutant_list   = $(subst $(mutant_space),$(mutant_comma),$(strip $(1)))
+mutant_run    = $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build $(MUTANT_BUILD) \
+  $(if $(strip $(MUTANT_WAIVERS)),--waive $(call mutant_list,$(MUTANT_WAIVERS))) \
+  $(if $(strip $(MUTANT_PROOFS)),--prove $(call mutant_list,$(MUTANT_PROOFS)))
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-all mutants-draw
 
 # -----------------------------------------------------------------------------
-# Every row of the table against its test
+# CI share: the first rows of every unit against their tests
 # -----------------------------------------------------------------------------
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build $(MUTANT_BUILD) \
-	  $(if $(strip $(MUTANT_WAIVERS)),--waive $(subst $(mutant_space),$(mutant_comma),$(strip $(MUTANT_WAIVERS)))) \
-	  $(if $(strip $(MUTANT_PROOFS)),--prove $(subst $(mutant_space),$(mutant_comma),$(strip $(MUTANT_PROOFS))))
+	$(mutant_run) --share $(MUTANT_SHARE)
 
 # -----------------------------------------------------------------------------
-# Top the table up to fifteen rows a class, after rows have left it
+# Every row of the table
+# -----------------------------------------------------------------------------
+mutants-all:
+	$(mutant_run)
+
+# -----------------------------------------------------------------------------
+# Top every unit up to its minimum, after rows have left the table
 # -----------------------------------------------------------------------------
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
