@@ -14,14 +14,17 @@ class ao_script;
   string                    file;
   int unsigned              line_no;
   string                    line;
-  string                    tokens        [$];
-  logic             [255:0] values        [$];
-  bit                       lasts         [$];
+  string                    tokens          [$];
+  logic             [255:0] values          [$];
+  bit                       lasts           [$];
   bit                       ended;
   bit                       broken;
   int unsigned              poll_gap;
   bit                       reset_pending;
   bit                       burst_pending;
+  bit                       deposit_pending;
+  int unsigned              deposit_index;
+  logic             [ 31:0] deposit_value;
 
   localparam int unsigned REG_STATUS = 32'h0014;
   localparam int unsigned REG_COUNTER_BASE = 32'h0100;
@@ -30,6 +33,7 @@ class ao_script;
   localparam int unsigned BURST_MAX = 16;
   localparam int unsigned COUNTER_SETTLE = 16;
   localparam int unsigned RELEASE_CYCLES = 2;
+  localparam int unsigned COUNTERS = 21;
 
   function new(ao_scoreboard sb, ao_axil_master axil, ao_axi_master axi, ao_stream_driver events,
                ao_stream_driver invsens, ao_stream_sink sink, virtual ao_sys_if sys);
@@ -44,6 +48,7 @@ class ao_script;
     broken = 1'b0;
     reset_pending = 1'b0;
     burst_pending = 1'b0;
+    deposit_pending = 1'b0;
     line_no = 0;
     poll_gap = 4;
   endfunction
@@ -297,6 +302,23 @@ class ao_script;
     else
       sb.check(resp === RESP_OKAY && data === want[31:0], $sformatf(
                "counter %0d is %08h %s, expected %08h", index, data, resp_name(resp), want[31:0]));
+  endtask
+
+  // The testbench top writes the counter flops at the next falling edge
+  task automatic cmd_deposit();
+    longint unsigned         index;
+    logic            [255:0] value;
+
+    if (!arity(2, 2) || !arg_dec(1, index) || !arg_hex(2, 8, value)) return;
+    if (index >= COUNTERS) begin
+      syntax("counter index out of range");
+      return;
+    end
+    deposit_index   = int'(index);
+    deposit_value   = value[31:0];
+    deposit_pending = 1'b1;
+    while (deposit_pending) @(posedge sys.aclk);
+    sb.pass();
   endtask
 
   task automatic cmd_wait_state();
@@ -808,6 +830,7 @@ class ao_script;
       "wait_state":  cmd_wait_state();
       "wait":        cmd_wait();
       "counter":     cmd_counter();
+      "deposit":     cmd_deposit();
       "irq":         cmd_irq();
       "end": begin
         if (arity(0, 0)) begin

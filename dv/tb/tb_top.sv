@@ -197,6 +197,23 @@ module tb_top;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Counter deposits
+  // ---------------------------------------------------------------------------
+  // A deposit stands in for billions of events, so that a test can count
+  // over the top of a counter. It writes the flops between two edges and the
+  // design counts on from the new value.
+  localparam int COUNTERS = 21;
+
+  for (genvar n = 0; n < COUNTERS; n++) begin : g_deposit
+    always @(negedge aclk) begin
+      if (script != null && script.deposit_pending && script.deposit_index == n) begin
+        u_dut.u_regs.g_counter[n].value = script.deposit_value;
+        script.deposit_pending = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Run
   // ---------------------------------------------------------------------------
   initial begin

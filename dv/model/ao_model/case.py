@@ -1252,3 +1252,7 @@ BUILDERS.update(throughput_case.BUILDERS)
 from . import extra_cases  # noqa: E402
 
 BUILDERS.update(extra_cases.BUILDERS)
+
+from . import counter_cases  # noqa: E402
+
+BUILDERS.update(counter_cases.BUILDERS)
