@@ -9,6 +9,7 @@ PYTHON       ?= python3
 MUTANT_JOBS  ?= 8
 MUTANT_BUILD ?= build/mutants
 MUTANT_SHARE ?= 2
+MUTANT_ARGS  ?=
 
 # -----------------------------------------------------------------------------
 # Waived survivors, at most two, each with its reason
@@ -38,13 +39,13 @@ mutant_run    = $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build $
 # CI share: the first rows of every unit against their tests
 # -----------------------------------------------------------------------------
 mutants:
-	$(mutant_run) --share $(MUTANT_SHARE)
+	$(mutant_run) --share $(MUTANT_SHARE) $(MUTANT_ARGS)
 
 # -----------------------------------------------------------------------------
 # Every row of the table
 # -----------------------------------------------------------------------------
 mutants-all:
-	$(mutant_run)
+	$(mutant_run) $(MUTANT_ARGS)
 
 # -----------------------------------------------------------------------------
 # Top every unit up to its minimum, after rows have left the table
