@@ -6,14 +6,14 @@ SYNTH_TOOL       ?= gatesyn
 SYNTH_SCRIPT     := tools/synth.tcl
 SYNTH_DIR        := build/synth
 SYNTH_SDC        := syn/ao_recon.sdc
-SYNTH_FILES      := rtl/recon.f
 
 # Extra NAME=VALUE parameter overrides, such as MATCH_ITER=1
 SYNTH_PARAMS     ?=
 
+# $(1) output folder, $(2) size, $(3) top and file list (recon by default)
 define synth_run
 	mkdir -p $(SYNTH_DIR)/$(1)
-	$(SYNTH_TOOL) $(SYNTH_SCRIPT) ao_recon $(SYNTH_FILES) \
+	$(SYNTH_TOOL) $(SYNTH_SCRIPT) $(or $(3),ao_recon) rtl/$(or $(3:ao_%=%),recon).f \
 	  rtl/include/ao_size_$(2).vh $(SYNTH_SDC) $(SYNTH_DIR)/$(1) $(SYNTH_PARAMS) \
 	  > $(SYNTH_DIR)/$(1)/synth.log 2>&1 || \
 	  { tail -n 20 $(SYNTH_DIR)/$(1)/synth.log; exit 1; }
@@ -21,7 +21,7 @@ define synth_run
 	cat $(SYNTH_DIR)/$(1)/summary.txt
 endef
 
-.PHONY: synth synth-pnr
+.PHONY: synth synth-pnr synth-sens-pnr
 
 # Full size with bank macros
 synth:
@@ -30,3 +30,7 @@ synth:
 # Place-and-route size with bank macros
 synth-pnr:
 	$(call synth_run,pnr,pnr)
+
+# Sens build at the place-and-route size
+synth-sens-pnr:
+	$(call synth_run,sens_pnr,pnr,ao_sens)

@@ -116,7 +116,13 @@ read_sdc $sdc_file
 # -----------------------------------------------------------------------------
 # Build and reports
 # -----------------------------------------------------------------------------
-synthesize
+# SYNTH_STAGES names a folder for the inner stages that guide equivalence
+# checking. They leave the netlist unchanged.
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 report_results                          > $out_dir/results.txt
 report_cell_usage                       > $out_dir/cells.txt
