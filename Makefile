@@ -3,6 +3,9 @@
 # =============================================================================
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/eqcheck.mk
+include tools/gls.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk

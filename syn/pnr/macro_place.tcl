@@ -1,0 +1,96 @@
+# =============================================================================
+# macro_place.tcl : register-file macro placement
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Geometry
+# -----------------------------------------------------------------------------
+# Macros go in back-to-back pairs with their pin edges facing outward. The
+# pair is 4 um apart, which the 2 um halos close completely, so no row
+# fragment too narrow for tap cells is left between them.
+set block      [ord::get_db_block]
+set dbu        [$block getDbUnitsPerMicron]
+set core       [$block getCoreArea]
+set core_left  [expr {double([$core xMin]) / $dbu}]
+set core_low   [expr {double([$core yMin]) / $dbu}]
+set core_right [expr {double([$core xMax]) / $dbu}]
+set core_high  [expr {double([$core yMax]) / $dbu}]
+
+set macro_width  8.360
+set macro_height 33.600
+set pair_gap     4.0
+set row_gap      4.0
+set site_width   0.054
+set row_height   0.270
+
+set pair_width  [expr {2 * $macro_width + $pair_gap}]
+set row_pitch   [expr {$macro_height + $row_gap}]
+set bank_count  16
+set bank_pitch  [expr {($core_right - $core_left) / ($bank_count / 2)}]
+
+proc snap {value step} {
+  return [expr {round($value / $step) * $step}]
+}
+
+# Left macro of a pair keeps its pins on the west edge, the right one is
+# mirrored so that its pins face east.
+proc place_pair_slot {inst left low side} {
+  global macro_width pair_gap site_width row_height dbu
+  set x [snap [expr {$left + $side * ($macro_width + $pair_gap)}] $site_width]
+  set y [snap $low $row_height]
+  $inst setOrient [expr {$side == 0 ? "R0" : "MY"}]
+  $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
+  $inst setPlacementStatus FIRM
+}
+
+# -----------------------------------------------------------------------------
+# Bank macros
+# -----------------------------------------------------------------------------
+# Banks 0 to 7 sit along the bottom edge and 8 to 15 along the top, each in
+# a column of three pairs: image tiles, then accumulator tiles 0-1 and 2-3.
+# The read-modify-write logic of a bank is placed in the channels beside it.
+set placed 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getType] ne "BLOCK"} {
+    continue
+  }
+  set name [string map {\\ ""} [$inst getName]]
+
+  if {[regexp {^g_bank\[(\d+)\]\.u_(rmw|img_ram)\..*g_tile\[(\d+)\]} $name -> bank kind tile]} {
+    if {$kind eq "img_ram"} {
+      set row  0
+      set side $tile
+    } else {
+      set row  [expr {1 + $tile / 2}]
+      set side [expr {$tile % 2}]
+    }
+    set column [expr {$bank % ($bank_count / 2)}]
+    set left [expr {$core_left + ($column + 0.5) * $bank_pitch - $pair_width / 2}]
+    if {$bank < $bank_count / 2} {
+      set low [expr {$core_low + $row * $row_pitch}]
+    } else {
+      set low [expr {$core_high - ($row + 1) * $row_pitch + $row_gap}]
+    }
+    place_pair_slot $inst $left $low $side
+    incr placed
+    continue
+  }
+
+  # ---------------------------------------------------------------------------
+  # Setup macros
+  # ---------------------------------------------------------------------------
+  # The in-ring table and the setup FIFO sit on the west side between the
+  # two bank rows, the table nearer the edge.
+  if {[regexp {^u_setup\.u_(inring|fifo)\..*g_tile\[(\d+)\]\.g_column\[(\d+)\]} $name -> kind tile column]} {
+    set slot [expr {$kind eq "inring" ? $tile : $column}]
+    set pair_column [expr {$kind eq "inring" ? 0 : 1}]
+    set left [expr {$core_left + 0.5 * $bank_pitch - $pair_width / 2 + $pair_column * $bank_pitch}]
+    set low [expr {$core_low + 3 * $row_pitch + 20.0 + ($slot / 2) * $row_pitch}]
+    place_pair_slot $inst $left $low [expr {$slot % 2}]
+    incr placed
+    continue
+  }
+
+  puts "macro_place.tcl: no slot for macro $name"
+}
+puts "macro_place.tcl: $placed macros placed"
