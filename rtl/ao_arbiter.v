@@ -274,23 +274,27 @@ module ao_arbiter #(
         assign first[l] = arb_iter_match[l*BANKS+b];
       end
 
+      // Called outside the clocked block, where function locals would become flops
+      wire [LANE_W-1:0] pointer_next = lane_after(first);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           arb_grant_ptr[b*LANE_W+:LANE_W] <= {LANE_W{1'b0}};
         end else if (|first) begin
-          arb_grant_ptr[b*LANE_W+:LANE_W] <= lane_after(first);
+          arb_grant_ptr[b*LANE_W+:LANE_W] <= pointer_next;
         end
       end
     end
 
     for (p = 0; p < PORT_COUNT; p = p + 1) begin : g_accept_ptr
       wire [CLASS_BANKS-1:0] first = arb_accept[p*CLASS_BANKS+:CLASS_BANKS];
+      wire [    CLASS_W-1:0] pointer_next = bank_after(first);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           arb_accept_ptr[p*CLASS_W+:CLASS_W] <= {CLASS_W{1'b0}};
         end else if (|first) begin
-          arb_accept_ptr[p*CLASS_W+:CLASS_W] <= bank_after(first);
+          arb_accept_ptr[p*CLASS_W+:CLASS_W] <= pointer_next;
         end
       end
     end
