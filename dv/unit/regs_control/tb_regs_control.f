@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/ao_regs.v
+rtl/ao_control.v
+dv/checkers/ao_regs_checker.sv
+dv/checkers/ao_control_checker.sv
+dv/unit/regs_control/tb_regs_control.sv
