@@ -34,6 +34,7 @@ class ao_script;
   localparam int unsigned COUNTER_SETTLE = 16;
   localparam int unsigned RELEASE_CYCLES = 2;
   localparam int unsigned COUNTERS = 21;
+  localparam int unsigned PACE_MAX = 90;
 
   function new(ao_scoreboard sb, ao_axil_master axil, ao_axi_master axi, ao_stream_driver events,
                ao_stream_driver invsens, ao_stream_sink sink, virtual ao_sys_if sys);
@@ -795,6 +796,20 @@ class ao_script;
     repeat (int'(cycles)) @(posedge sys.aclk);
   endtask
 
+  // Pacing of the two input streams and the image stream from here on
+  task automatic cmd_pace();
+    longint unsigned gap;
+    longint unsigned stall;
+    if (!arity(2, 2) || !arg_dec(1, gap) || !arg_dec(2, stall)) return;
+    if (gap > PACE_MAX || stall > PACE_MAX) begin
+      syntax($sformatf("pace above %0d percent", PACE_MAX));
+      return;
+    end
+    events.gap_pct = int'(gap);
+    if (invsens != null) invsens.gap_pct = int'(gap);
+    sink.stall_pct = int'(stall);
+  endtask
+
   task automatic execute();
     case (tokens[0])
       "reset":       cmd_reset();
@@ -829,6 +844,7 @@ class ao_script;
       "wait_out":    if (arity(0, 0)) while (sink.pending()) @(posedge sys.aclk);
       "wait_state":  cmd_wait_state();
       "wait":        cmd_wait();
+      "pace":        cmd_pace();
       "counter":     cmd_counter();
       "deposit":     cmd_deposit();
       "irq":         cmd_irq();
