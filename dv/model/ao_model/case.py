@@ -1256,3 +1256,7 @@ BUILDERS.update(extra_cases.BUILDERS)
 from . import counter_cases  # noqa: E402
 
 BUILDERS.update(counter_cases.BUILDERS)
+
+from . import long_random  # noqa: E402
+
+BUILDERS.update(long_random.BUILDERS)

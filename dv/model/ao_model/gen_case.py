@@ -8,12 +8,20 @@ from .case import generate
 
 
 def main(argv):
-    if len(argv) != 3:
-        sys.stderr.write("usage: python3 -m ao_model.gen_case CASE.json OUTDIR\n")
+    args = argv[1:]
+    seed = None
+    if len(args) == 4 and args[2] == "--seed" and args[3].isdigit():
+        seed = int(args[3])
+        args = args[:2]
+    if len(args) != 2:
+        sys.stderr.write("usage: python3 -m ao_model.gen_case CASE.json OUTDIR "
+                         "[--seed N]\n")
         return 2
-    with open(argv[1]) as handle:
+    with open(args[0]) as handle:
         desc = json.load(handle)
-    session = generate(desc, argv[2])
+    if seed is not None:
+        desc["seed"] = seed
+    session = generate(desc, args[1])
     summary = session.summary
     print("%s: %d words, %d accepted, %d sweeps"
           % (summary["name"], summary["event_words"], summary["accepted"],
