@@ -10,6 +10,7 @@ include dv/perf/perf.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
+include dv/regress.mk
 
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)

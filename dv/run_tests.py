@@ -49,14 +49,25 @@ def run_model(*args):
         cwd=ROOT, env=env, capture_output=True, text=True, timeout=TIMEOUT_S)
 
 
-def generate_case(name, build):
+def generate_case(name, build, source, seed):
     out = case_dir(build, name)
-    source = os.path.join(ROOT, "dv", "tests", "cases", name + ".json")
-    result = run_model("ao_model.gen_case", source, out)
+    source = os.path.join(ROOT, "dv", "tests", "cases", source + ".json")
+    extra = [] if seed is None else ["--seed", str(seed)]
+    result = run_model("ao_model.gen_case", source, out, *extra)
     if result.returncode != 0:
         raise RuntimeError("case generation failed for %s:\n%s%s"
                            % (name, result.stdout, result.stderr))
     return out
+
+
+def seeded(test, seed):
+    """A copy of a test on another seed, with its case written on that seed."""
+    name = "%s.seed%d" % (test["name"], seed)
+    copy = dict(test, name=name, seed=str(seed))
+    if test["kind"] == "case":
+        copy.update(case="%s.seed%d" % (test["case"], seed),
+                    source=test["case"], case_seed=seed)
+    return copy
 
 
 def ratio_log(test, build):
@@ -136,6 +147,9 @@ def main():
     parser.add_argument("--build", default="build/sim")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", default="", help="comma list of test names")
+    parser.add_argument("--seed", default="",
+                        help="comma list of seeds; every selected test runs "
+                        "once on each, its case written on that seed")
     args = parser.parse_args()
 
     build = os.path.join(ROOT, args.build)
@@ -144,15 +158,26 @@ def main():
     if args.only:
         wanted = set(args.only.split(","))
         tests = [t for t in tests if t["name"] in wanted]
+    if args.seed:
+        tests = [seeded(t, int(s)) for s in args.seed.split(",") for t in tests]
     known = {row[0] for row in read_table(os.path.join(ROOT, args.known))}
 
-    failures = []
-    for name in sorted({t["case"] for t in tests if t["kind"] == "case"}):
+    cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"))
+             for t in tests if t["kind"] == "case"}
+
+    def write(name):
         try:
-            generate_case(name, build)
+            generate_case(name, build, *cases[name])
+            return None
         except (RuntimeError, subprocess.TimeoutExpired) as error:
-            failures.append(name)
-            print("FAIL generate %s\n%s" % (name, error))
+            return error
+
+    failures = []
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for name, error in zip(sorted(cases), pool.map(write, sorted(cases))):
+            if error is not None:
+                failures.append(name)
+                print("FAIL generate %s\n%s" % (name, error))
     tests = [t for t in tests if t.get("case") not in failures]
 
     passed = unexpected = known_failed = 0
