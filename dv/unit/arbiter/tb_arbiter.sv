@@ -220,10 +220,14 @@ module tb_arbiter #(
     logic [         63:0] filler;
     logic [PAYLOAD_W-1:0] payload;
 
+    // Draw every number in a statement of its own. Verilator skips a call
+    // whose bits a cast throws away, and the sequence would then differ.
     for (int i = 0; i < LANES * PORTS; i++) begin
       push_valid[i] = 1'b0;
       push_bank[i*BANK_W+:BANK_W] = BANK_W'(rand32());
-      push_payload[i*PAYLOAD_W+:PAYLOAD_W] = PAYLOAD_W'({rand32(), rand32()});
+      filler[63:32] = rand32();
+      filler[31:0] = rand32();
+      push_payload[i*PAYLOAD_W+:PAYLOAD_W] = PAYLOAD_W'(filler);
     end
     if (mode == MODE_DRAIN) return;
 
@@ -243,7 +247,8 @@ module tb_arbiter #(
         endcase
         if (bank < 0 || used[bank] || arb_full[l*BANKS+bank]) continue;
         used[bank] = 1'b1;
-        filler = {rand32(), rand32()};
+        filler[63:32] = rand32();
+        filler[31:0] = rand32();
         payload = PAYLOAD_W'(filler);
         payload[23:0] = serial[23:0];
         serial++;
