@@ -48,6 +48,7 @@ UNIT_TESTS = {
     "ao_setup": "top_corners,top_steep",
     "ao_sweep": "top_framing,top_markers",
     "ao_sweep_update": "top_smoke_4lane,top_framing",
+    "ao_return": "top_smoke_4lane,top_smoke_4lane_lat2",
     "ao_lane_scale": "top_sens",
     "ao_sweep_sens": "top_sens",
 }
@@ -409,6 +410,7 @@ def simulate(test, copy):
 def prove(row, spec, clean, copy):
     """Equivalence of a surviving mutant with the clean unit, at the pnr size."""
     module, _, nets = spec.partition(":")
+    nets, _, settings = nets.partition(":")
     files = [l.strip() for l in open(os.path.join(ROOT, "rtl", "recon.f"))
              if l.strip().startswith("rtl/") and not l.strip().endswith("ao_recon.v")]
     known = re.findall(r"parameter\s+integer\s+(\w+)",
@@ -416,6 +418,7 @@ def prove(row, spec, clean, copy):
     sizes = {name: value for name, value in re.findall(
         r"CFG_(\w+)\s*=\s*(\d+);", open(os.path.join(
             ROOT, "rtl", "include", "ao_size_pnr.vh")).read()) if name in known}
+    sizes.update(item.split("=", 1) for item in settings.split("+") if item)
     script = []
     for side, tree in (("gold", clean), ("gate", copy)):
         script += ["read_verilog -sv -I %s/rtl/include %s" % (
@@ -423,7 +426,7 @@ def prove(row, spec, clean, copy):
                    "chparam %s %s" % (" ".join("-set %s %s" % item
                                                for item in sorted(sizes.items())), module),
                    "prep -flatten -top %s" % module, "memory_map", "async2sync",
-                   "opt_clean", "rename %s %s" % (module, side), "design -stash %s" % side]
+                   "opt_clean", "rename -top %s" % side, "design -stash %s" % side]
     script += ["design -copy-from %s -as %s %s" % (side, side, side) for side in ("gold", "gate")]
     # The mutated nets differ by construction, so they are not paired by name
     for side in ("gold", "gate"):
@@ -545,7 +548,8 @@ def main():
                    help="the first N rows of every unit")
     p.add_argument("--waive", default="")
     p.add_argument("--prove", default="",
-                   help="ID:MODULE:NET+NET,... survivors to prove equivalent")
+                   help="ID:MODULE:NET+NET[:PARAM=VALUE+...],... survivors to "
+                   "prove equivalent")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

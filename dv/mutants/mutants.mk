@@ -14,16 +14,18 @@ MUTANT_ARGS  ?=
 # -----------------------------------------------------------------------------
 # Waived survivors, at most two, each with its reason
 # -----------------------------------------------------------------------------
-# M04: a counter saturates only after 2^32 counted events, which no simulation
-# reaches, and the counters cannot be preset.
-MUTANT_WAIVERS := M04
+MUTANT_WAIVERS :=
 
 # -----------------------------------------------------------------------------
-# Survivors proved equivalent, as ID:MODULE:NETS with the nets left unpaired
+# Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
+# left unpaired and the parameters set apart from the pnr size
 # -----------------------------------------------------------------------------
 # M34: the upper bits of beat_wide never reach the bank rotation, which uses
 # bits below X_BITS + Y_BITS + 2 of the beat address only.
+# M40: in the sens build the forward outstanding counts feed the checker and
+# the lint sink only.
 MUTANT_PROOFS := M34:ao_sweep:beat_wide+row_index+plane_index+row_in_plane
+MUTANT_PROOFS += M40:ao_lane:fwd_outstanding:SENS=1
 
 mutant_comma := ,
 mutant_empty :=
