@@ -572,6 +572,7 @@ module tb_regs_control #(
   task automatic read_reg(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp,
                           output bit aborted);
     bit ar_done = 1'b0;
+    bit answered = 1'b0;
     aborted        = 1'b0;
     data           = 'x;
     resp           = 2'bxx;
@@ -583,12 +584,13 @@ module tb_regs_control #(
       if (!rst_n) aborted = 1'b1;
       else if (s_axil_arvalid && s_axil_arready) ar_done = 1'b1;
       else if (ar_done && s_axil_rvalid) begin
-        data = s_axil_rdata;
-        resp = s_axil_rresp;
+        data     = s_axil_rdata;
+        resp     = s_axil_rresp;
+        answered = 1'b1;
       end
       @(negedge clk);
       if (ar_done) s_axil_arvalid = 1'b0;
-      if (aborted || resp !== 2'bxx) break;
+      if (aborted || answered) break;
     end
     s_axil_arvalid = 1'b0;
     s_axil_rready  = 1'b0;
