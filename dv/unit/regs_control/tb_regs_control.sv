@@ -340,8 +340,6 @@ module tb_regs_control #(
   bit          flushing = 1'b0;
   longint      sweep_end = 0;
   longint      flush_end = 0;
-  longint      sweep_end_at = -1;
-  longint      flush_end_at = -1;
   bit          sweep_frame_err = 1'b0;
   longint      burst_close_at = -1;
   int unsigned sweep_starts           [4];
@@ -393,7 +391,6 @@ module tb_regs_control #(
   longint                      write_edge = -1;
   longint                      read_edge = -1;
   longint                      run_rise_edge = -1;
-  longint                      run_fall_edge = -1;
   longint                      run_clear_edge = -1;
   longint                      clear_ack_edge = -1;
   longint                      marker_edge = -1;
@@ -479,7 +476,6 @@ module tb_regs_control #(
 
       // Edges of interest, each the edge that changed the flop
       if (reg_run && !run_before) run_rise_edge = cycle - 1;
-      if (!reg_run && run_before) run_fall_edge = cycle - 1;
       if (ctl_run_clear) begin
         run_clear_edge = cycle;
         run_clear_edges.push_back(cycle);
@@ -492,14 +488,12 @@ module tb_regs_control #(
       if (ctl_sweep_start) begin
         sweeping = 1'b1;
         sweep_starts[ctl_sweep_mode]++;
-        sweep_end = (sweep_end_at > cycle) ? sweep_end_at : cycle + SWEEP_CYCLES;
-        sweep_end_at = -1;
+        sweep_end = cycle + SWEEP_CYCLES;
       end
       if (ctl_flush_go && !flushing && !swp_flush_done) begin
         flushing = 1'b1;
         flush_starts++;
-        flush_end = (flush_end_at > cycle) ? flush_end_at : cycle + FLUSH_CYCLES;
-        flush_end_at = -1;
+        flush_end = cycle + FLUSH_CYCLES;
       end
 
       if (ctl_state != state_before) begin
@@ -682,8 +676,6 @@ module tb_regs_control #(
     deposit_pending = 1'b0;
     sweeping        = 1'b0;
     flushing        = 1'b0;
-    sweep_end_at    = -1;
-    flush_end_at    = -1;
     burst_close_at  = -1;
     sweep_frame_err = 1'b0;
   endtask
@@ -1038,15 +1030,17 @@ module tb_regs_control #(
   // RUN written as one on the edge a framing error or a subset error
   // clears it
   task automatic test_run_against_clear(bit bad);
-    longint        handshake;
-    longint        apply;
-    logic   [31:0] earlier     [COUNTERS];
-    logic   [15:0] subset;
-    bit            want_run;
-    int            aligned = 0;
+    longint             handshake;
+    longint             apply;
+    logic        [31:0] earlier     [COUNTERS];
+    logic        [15:0] subset;
+    int unsigned        modes       [       4];
+    bit                 want_run;
+    int                 aligned = 0;
     phase = bad ? "RUN against a subset error" : "RUN against a framing error";
     for (int offset = -5; offset <= 3; offset++) begin
       earlier = model_count;
+      modes   = sweep_starts;
       subset  = reg_subset_next;
       wr(AO_REG_CTRL, 32'h1);
       wait_state(AO_ST_RUN, "RUN");
@@ -1098,6 +1092,11 @@ module tb_regs_control #(
               model_count[AO_CNT_SWEEPS] == earlier[AO_CNT_SWEEPS],
             "subset error counts");
         check(reg_subset_next == subset, "SUBSET_NEXT moved after a subset error");
+        check(
+            sweep_starts[AO_SWEEP_CLEAR] == modes[AO_SWEEP_CLEAR] + 1 &&
+              sweep_starts[AO_SWEEP_UPDATE] == modes[AO_SWEEP_UPDATE] &&
+              sweep_starts[AO_SWEEP_PASS] == modes[AO_SWEEP_PASS],
+            "a subset error must clear and not sweep");
         rd(AO_REG_STICKY, 32'((1 << AO_STICKY_SUBSET_ERR) | (1 << AO_STICKY_CLEAR_DONE)));
       end else begin
         check(
@@ -1107,6 +1106,8 @@ module tb_regs_control #(
             "framing error counts");
         check(reg_subset_next == (subset + 16'd1) % reg_subset_count,
               "SUBSET_NEXT after a completed sweep");
+        check(sweep_starts[AO_SWEEP_PASS] == modes[AO_SWEEP_PASS] + 1,
+              "sweep with a clean accumulator must pass the image through");
         rd(AO_REG_STICKY,
            32'((1 << AO_STICKY_SWEEP_DONE) | (1 << AO_STICKY_FRAME_ERR) |
                               (1 << AO_STICKY_EMPTY_SUBSET)));
