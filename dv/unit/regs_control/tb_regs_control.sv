@@ -124,8 +124,8 @@ module tb_regs_control #(
   logic [   STICKY_W-1:0] sticky_set;
   logic [  CNT_BUS_W-1:0] cnt_add;
 
-  // Units drive disjoint counters and the top ORs them; the testbench adds
-  // its own events, so a bench event never hides a control one.
+  // The top ORs the counter events of the units. The testbench adds its own
+  // instead, so that they never hide an event of the control unit.
   always_comb begin
     sticky_set = ctl_sticky_set | tb_sticky_set;
     for (int n = 0; n < COUNTERS; n++)
@@ -370,11 +370,11 @@ module tb_regs_control #(
   // ===========================================================================
   // Reference model and monitor
   // ===========================================================================
-  // Counters and sticky bits follow the specification edge by edge: a clear
-  // or W1C write acts on the edge the write is applied, and wins over an
-  // event on the same edge for a counter and loses to a set for a sticky
-  // bit. The apply edge is the handshake edge plus the write latency, which
-  // the specification leaves free and the testbench measures from CTRL.RUN.
+  // Counters and sticky bits follow the specification edge by edge. A clear
+  // or a W1C write acts on the edge the write is applied on. The clear wins
+  // over a counter event on that edge, and a sticky set wins over the W1C.
+  // The apply edge is the handshake edge plus the write latency, which the
+  // specification leaves free and the testbench measures on CTRL.RUN.
   logic         [        31:0] model_count               [COUNTERS];
   logic         [STICKY_W-1:0] model_sticky;
   int                          write_latency = -1;
@@ -822,8 +822,8 @@ module tb_regs_control #(
     wr(AO_REG_STICKY, 32'h7F);
     rd(AO_REG_STICKY, 32'h0);
 
-    // One bit at a time, seen on irq: a set is never lost, and it survives
-    // a W1C write applied on the same edge or before it
+    // One bit at a time, watched on irq. A set is never lost, and it
+    // survives a W1C write applied on the same edge or before it.
     wr(AO_REG_IRQ_ENABLE, 32'(1 << AO_STICKY_ACC_SAT));
     for (int offset = -3; offset <= 3; offset++) begin
       cycles(4);
