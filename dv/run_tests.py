@@ -14,6 +14,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
 SENS_FILES = "rtl/sens.f"
+MACRO_FILES = ["dv/macros/fakeregfile_128x64.v", "dv/macros/fakeregfile_64x64.v",
+               "dv/macros/fakeregfile_32x46.v"]
 TIMEOUT_S = 1800
 
 
@@ -84,6 +86,15 @@ def ratio_check(test, build):
     return result.returncode == 0, result.stdout + result.stderr
 
 
+def top_files(defines):
+    """Design, checkers and testbench, with the macro models when used."""
+    files = ["rtl/sens.f" if "AO_SENS" in defines else TOP_FILES[0]]
+    files += TOP_FILES[1:]
+    if "AO_USE_MACROS" in defines:
+        files += MACRO_FILES
+    return files
+
+
 def command(test, build):
     template = os.environ.get("SIM_TEMPLATE")
     if not template:
@@ -92,7 +103,7 @@ def command(test, build):
     plusargs = [p for p in test.get("plusargs", "").split(",") if p]
     sens = "AO_SENS" in defines
     if test["kind"] == "case":
-        files = [SENS_FILES if sens else TOP_FILES[0]] + TOP_FILES[1:]
+        files = top_files(defines)
         top = "tb_top"
         plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
                                                 "script.txt"))
@@ -108,7 +119,7 @@ def command(test, build):
                                        dut="ao_sens" if sens else "ao_recon"))
     return template.format(
         defines=" ".join("+define+" + d for d in defines),
-        files=" ".join("-f " + f for f in files),
+        files=" ".join(("-f " + f) if f.endswith(".f") else f for f in files),
         top=top,
         seed=test.get("seed", "1"),
         plusargs=" ".join(p if p.startswith("--") else shlex.quote(p)
