@@ -25,8 +25,11 @@ components are listed below.
    ====================== ======================================================
    Class                  Job
    ====================== ======================================================
-   ``ao_axil_master``     AXI4-Lite writes and reads, AW and W offered apart
-   ``ao_axi_master``      AXI4 INCR bursts with random W gaps
+   ``ao_axil_master``     AXI4-Lite writes and reads, AW and W offered apart,
+                          one write and one read at a time, which can overlap
+   ``ao_axi_master``      AXI4 INCR bursts with random W gaps, one write and
+                          one read burst at a time, which can overlap, and the
+                          monitor of the burst order
    ``ao_stream_driver``   event stream and inverse sensitivity stream, in the
                           background with random tvalid gaps
    ``ao_stream_sink``     image stream with random tready back-pressure,
@@ -47,6 +50,14 @@ only after every W beat, RLAST on beat AxLEN + 1, BID and RID equal to the
 request's ID, and zero read data on error beats. Because every ready output
 is low in reset, no port can take a transfer there. In the sens build the
 inverse sensitivity inputs of the checker are tied low.
+
+The AXI4 master's monitor checks the order of bursts that meet (Interface
+Specification, section 7.6). A burst is contended when AWVALID and ARVALID are
+both high in the cycle its address is taken. The first contended burst after
+reset must be the write, and a contended burst that follows a contended burst
+must be of the other kind. After an uncontended burst the next contended one is
+not checked, because the specification does not say whether a lone burst
+passes the turn. Two addresses taken in one cycle are an error.
 
 Every assertion is switched off until the first falling clock edge. From a
 random start state the synchronized reset can already be low, and the flops
@@ -93,9 +104,16 @@ that expects the outcome ``lost``.
 
 The ``reset`` command returns on the second rising edge after ``aresetn``
 rises, so the next command offers its transfer in the first cycle after the
-synchronized reset is released, when every ready output is still low. The
-masters draw a random gap before the first valid, so a case that must hit
-that cycle runs with ``+gap_pct=0``.
+synchronized reset is released, when every ready output is still low. After
+``reset_at``, ``wait_bg`` returns on that same edge, because it waits on the
+level of the pending flags and not for a further clock edge. The masters draw
+a random gap before the first valid, so a case that must hit that cycle runs
+with ``+gap_pct=0``.
+
+The script watches every reset. From the edge at which ``aresetn`` is seen low
+up to and including the third edge after it rises, which samples the first
+cycle out of reset, every ready input of the testbench must be low. At that
+third edge the valid of every port is recorded for ``first_offer``.
 
 3 Running
 =========
@@ -106,7 +124,9 @@ The testbench is compiled after the design's file list (``rtl/recon.f``, or
 is defined. ``AO_TB_LANES`` overrides the number of lanes, so one case can
 run with one lane and with four, and ``AO_TB_RAM_LATENCY`` overrides the bank
 read latency, so a pnr-size case can also run with the full size's latency
-of 2. A case run with another latency must expect it in HW_UNITS. Both the
+of 2. A case run with another latency must expect it in HW_UNITS. With
+``AO_USE_MACROS`` the RAM wrapper is built from register-file macros, and the
+runner adds the macros' simulation models in ``dv/macros``. Both the
 simulator and Verilator 5 run it.
 
 The run-time options are listed below.
@@ -204,6 +224,25 @@ which are decimal. The commands are listed below.
                                      was taken
    ``wait_bg``                       wait until every background burst and
                                      scheduled reset has ended
+   ``mem_mix WADDR WFILE RADDR``     write WFILE from WADDR and read RFILE
+   ``RFILE``                         from RADDR at once, each in its own
+                                     bursts of 1 to 16 beats, expect OKAY
+   ``mem_rw ADDR NEW OLD``           one write burst of NEW and one read
+                                     burst over the same beats at once,
+                                     expect OLD when AR was taken first and
+                                     NEW otherwise
+   ``rw WADDR WDATA RADDR OLD NEW``  AXI4-Lite write and read at once, expect
+   ``[MASK]``                        OKAY, and OLD if the read was taken no
+                                     later than the write, NEW if after B,
+                                     either in between
+   ``rw_err WADDR WDATA RADDR OLD``  as ``rw``, with the write answered
+   ``NEW [MASK]``                    SLVERR
+   ``contended COUNT``               at least COUNT bursts were contended so
+                                     far
+   ``first_offer [GROUP...]``        every port of the groups (``axil``,
+                                     ``axi``, ``event``, ``invsens``, default
+                                     all) offered a transfer in the first
+                                     cycle after the last reset
    ``events FILE``                   queue FILE on the event stream
    ``invsens FILE``                  queue FILE on the inverse sensitivity
                                      stream (recon build only)
@@ -251,9 +290,10 @@ below, and the result is checked when the burst ends.
    ``lost``   a reset ends the burst before B or the last R beat
    ========== ==================================================================
 
-The script goes on while a background burst runs. Only one burst uses the
-AXI4 port at a time, so ``mem_wr``, ``mem_rd``, the error bursts and a
-further background burst wait until the background burst has ended. Only one
+The script goes on while a background burst runs. One background write and
+one background read can be open at once, and a further background burst waits
+for the one of its own kind. ``mem_wr``, ``mem_rd``, ``mem_mix``, ``mem_rw``
+and the error bursts wait until both have ended. Only one
 reset is scheduled at a time, and ``reset`` or ``reset_at`` while a
 scheduled reset has not ended is a script error.
 

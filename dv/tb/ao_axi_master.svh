@@ -3,14 +3,83 @@
 // =============================================================================
 class ao_axi_master;
   virtual ao_axi_if vif;
+  ao_scoreboard     sb;
   int unsigned      gap_pct;
   int unsigned      stall_pct;
 
+  // Address order seen by the monitor
+  time              aw_time;
+  time              ar_time;
+  int unsigned      contended;
+  bit               turn_known;
+  bit               last_write;
+  bit               last_contended;
+
   function new(virtual ao_axi_if vif);
-    this.vif  = vif;
-    gap_pct   = 25;
-    stall_pct = 25;
+    this.vif       = vif;
+    gap_pct        = 25;
+    stall_pct      = 25;
+    aw_time        = 0;
+    ar_time        = 0;
+    contended      = 0;
+    turn_known     = 1'b0;
+    last_write     = 1'b0;
+    last_contended = 1'b0;
   endfunction
+
+  function void fail(string message);
+    if (sb != null) sb.fail(message);
+    else $error("%s", message);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Order of waiting bursts
+  // ---------------------------------------------------------------------------
+  // A burst counts as contended when AW and AR were both valid in the cycle
+  // its address was taken. The turn is checked only after a contended burst or
+  // a reset, because the specification leaves open whether a lone burst moves
+  // it.
+  task automatic monitor();
+    bit aw_fire;
+    bit ar_fire;
+    bit both;
+    bit want_write;
+
+    forever begin
+      @(posedge vif.aclk);
+      if (!vif.aresetn) begin
+        turn_known = 1'b0;
+        last_contended = 1'b0;
+        continue;
+      end
+
+      aw_fire = vif.awvalid === 1'b1 && vif.awready === 1'b1;
+      ar_fire = vif.arvalid === 1'b1 && vif.arready === 1'b1;
+      both = vif.awvalid === 1'b1 && vif.arvalid === 1'b1;
+      if (aw_fire && ar_fire) fail("AXI4 AW and AR taken in one cycle");
+      if (aw_fire) aw_time = $time;
+      if (ar_fire) ar_time = $time;
+
+      if (aw_fire != ar_fire) begin
+        if (both) begin
+          contended++;
+          if (!turn_known || last_contended) begin
+            want_write = turn_known ? !last_write : 1'b1;
+            if (aw_fire != want_write)
+              fail($sformatf(
+                   "AXI4 %s burst taken while both waited, expected the %s burst",
+                   aw_fire ? "write" : "read",
+                   want_write ? "write" : "read"
+                   ));
+            else if (sb != null) sb.pass();
+          end
+        end
+        turn_known = 1'b1;
+        last_write = aw_fire;
+        last_contended = both;
+      end
+    end
+  endtask
 
   function void idle();
     vif.awvalid <= 1'b0;

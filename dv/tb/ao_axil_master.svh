@@ -6,10 +6,18 @@ class ao_axil_master;
   int unsigned       gap_pct;
   int unsigned       stall_pct;
 
+  // Handshake times of the last write and read
+  time               write_time;
+  time               b_time;
+  time               ar_time;
+
   function new(virtual ao_axil_if vif);
-    this.vif  = vif;
-    gap_pct   = 25;
-    stall_pct = 25;
+    this.vif   = vif;
+    gap_pct    = 25;
+    stall_pct  = 25;
+    write_time = 0;
+    b_time     = 0;
+    ar_time    = 0;
   endfunction
 
   function void idle();
@@ -24,7 +32,7 @@ class ao_axil_master;
     return chance(gap_pct) ? $urandom_range(3, 1) : 0;
   endfunction
 
-  // Write with AW and W offered independently
+  // Write with AW and W offered independently. It can run beside a read.
   task automatic write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
                        output logic [1:0] resp, output bit aborted);
     bit          aw_done;
@@ -53,6 +61,7 @@ class ao_axil_master;
       end
       if (vif.awvalid && vif.awready) aw_done = 1'b1;
       if (vif.wvalid && vif.wready) w_done = 1'b1;
+      if (aw_done && w_done) write_time = $time;
       if (aw_wait > 0) aw_wait--;
       if (w_wait > 0) w_wait--;
     end
@@ -68,7 +77,8 @@ class ao_axil_master;
         return;
       end
       if (vif.bvalid && vif.bready) begin
-        resp = vif.bresp;
+        resp   = vif.bresp;
+        b_time = $time;
         break;
       end
     end
@@ -97,6 +107,7 @@ class ao_axil_master;
       if (ar_wait > 0) ar_wait--;
     end
     vif.arvalid <= 1'b0;
+    ar_time = $time;
 
     forever begin
       vif.rready <= !chance(stall_pct);

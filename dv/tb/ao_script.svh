@@ -14,14 +14,18 @@ class ao_script;
   string                    file;
   int unsigned              line_no;
   string                    line;
-  string                    tokens          [$];
-  logic             [255:0] values          [$];
-  bit                       lasts           [$];
+  string                    tokens           [$];
+  logic             [255:0] values           [$];
+  bit                       lasts            [$];
   bit                       ended;
   bit                       broken;
   int unsigned              poll_gap;
   bit                       reset_pending;
-  bit                       burst_pending;
+  bit                       write_pending;
+  bit                       read_pending;
+  logic             [  7:0] first_offers;
+  int unsigned              releases;
+  int unsigned              releases_checked;
   bit                       deposit_pending;
   int unsigned              deposit_index;
   logic             [ 31:0] deposit_value;
@@ -48,7 +52,11 @@ class ao_script;
     ended = 1'b0;
     broken = 1'b0;
     reset_pending = 1'b0;
-    burst_pending = 1'b0;
+    write_pending = 1'b0;
+    read_pending = 1'b0;
+    first_offers = '0;
+    releases = 0;
+    releases_checked = 0;
     deposit_pending = 1'b0;
     line_no = 0;
     poll_gap = 4;
@@ -372,17 +380,28 @@ class ao_script;
   endfunction
 
   task automatic cmd_mem_write();
-    logic        [255:0] addr;
-    logic        [ 23:0] next;
-    int unsigned         first;
-    int unsigned         beats;
-    logic        [  3:0] id;
-    logic        [  3:0] bid;
-    logic        [  1:0] resp;
-    bit                  aborted;
-
+    logic [255:0] addr;
     if (!arity(2, 2) || !arg_hex(1, 6, addr) || !load(tokens[2], 64, 1'b0)) return;
-    next  = addr[23:0];
+    write_beats(addr[23:0], values);
+  endtask
+
+  task automatic cmd_mem_read();
+    logic [255:0] addr;
+    if (!arity(2, 2) || !arg_hex(1, 6, addr) || !load(tokens[2], 64, 1'b0)) return;
+    read_beats(addr[23:0], values);
+  endtask
+
+  // Every beat of VALUES from ADDR in random bursts, expect OKAY
+  task automatic write_beats(logic [23:0] addr, logic [255:0] values[$]);
+    logic        [23:0] next;
+    int unsigned        first;
+    int unsigned        beats;
+    logic        [ 3:0] id;
+    logic        [ 3:0] bid;
+    logic        [ 1:0] resp;
+    bit                 aborted;
+
+    next  = addr;
     first = 0;
     while (first < values.size()) begin
       beats = burst_beats(next, values.size() - first);
@@ -408,8 +427,8 @@ class ao_script;
     end
   endtask
 
-  task automatic cmd_mem_read();
-    logic        [255:0] addr;
+  // Read from ADDR in random bursts and compare every beat with VALUES
+  task automatic read_beats(logic [23:0] addr, logic [255:0] values[$]);
     logic        [ 23:0] next;
     int unsigned         first;
     int unsigned         beats;
@@ -420,8 +439,7 @@ class ao_script;
     bit                  last    [$];
     bit                  aborted;
 
-    if (!arity(2, 2) || !arg_hex(1, 6, addr) || !load(tokens[2], 64, 1'b0)) return;
-    next  = addr[23:0];
+    next  = addr;
     first = 0;
     while (first < values.size()) begin
       beats = burst_beats(next, values.size() - first);
@@ -567,9 +585,11 @@ class ao_script;
   // ---------------------------------------------------------------------------
   // Background bursts
   // ---------------------------------------------------------------------------
-  // The port has one AXI4 master, so every AXI4 command waits for it
+  // A foreground burst waits for both background channels. The waits are
+  // level sensitive, so a command after a burst or a reset starts in the
+  // cycle it ends and not one edge later.
   task automatic wait_burst();
-    while (burst_pending) @(posedge sys.aclk);
+    wait (!write_pending && !read_pending);
   endtask
 
   // One burst over every beat of FILE, run beside the script. OUTCOME is
@@ -597,12 +617,18 @@ class ao_script;
     end
     beats  = values;
     origin = sb.where;
-    wait_burst();
-    burst_pending = 1'b1;
+    if (write) begin
+      wait (!write_pending);
+      write_pending = 1'b1;
+    end else begin
+      wait (!read_pending);
+      read_pending = 1'b1;
+    end
     fork
       begin
         background_burst(write, addr[23:0], beats, int'(hold), outcome, origin);
-        burst_pending = 1'b0;
+        if (write) write_pending = 1'b0;
+        else read_pending = 1'b0;
       end
     join_none
   endtask
@@ -682,6 +708,285 @@ class ao_script;
           id
           ));
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Concurrent host accesses
+  // ---------------------------------------------------------------------------
+  // A write file and a read file at once, each in its own random bursts
+  task automatic cmd_mem_mix();
+    logic [255:0] write_addr;
+    logic [255:0] read_addr;
+    logic [255:0] written    [$];
+    logic [255:0] expected   [$];
+
+    if (!arity(4, 4) || !arg_hex(1, 6, write_addr) || !load(tokens[2], 64, 1'b0)) return;
+    written = values;
+    if (!arg_hex(3, 6, read_addr) || !load(tokens[4], 64, 1'b0)) return;
+    expected = values;
+    fork
+      write_beats(write_addr[23:0], written);
+      read_beats(read_addr[23:0], expected);
+    join
+  endtask
+
+  // One write burst and one read burst over the same beats at once. The read
+  // returns OLD when its address was taken first and NEW otherwise.
+  task automatic cmd_mem_rw();
+    logic        [255:0] addr;
+    logic        [255:0] fresh         [$];
+    logic        [255:0] stale         [$];
+    logic        [  7:0] len;
+    logic        [  3:0] write_id;
+    logic        [  3:0] read_id;
+    logic        [  3:0] bid;
+    logic        [  1:0] bresp;
+    logic        [255:0] data          [$];
+    logic        [  1:0] resp          [$];
+    logic        [  3:0] rid           [$];
+    bit                  last          [$];
+    bit                  write_aborted;
+    bit                  read_aborted;
+    bit                  read_first;
+    int unsigned         room;
+
+    if (!arity(3, 3) || !arg_hex(1, 6, addr) || !load(tokens[2], 64, 1'b0)) return;
+    fresh = values;
+    if (!load(tokens[3], 64, 1'b0)) return;
+    stale = values;
+    room  = (PAGE_BYTES - (int'(addr[23:0]) % PAGE_BYTES) + BEAT_BYTES - 1) / BEAT_BYTES;
+    if (fresh.size() != stale.size() || fresh.size() > 256 || fresh.size() > room) begin
+      syntax("files of different lengths, over 256 beats or crossing a 4 KB page");
+      return;
+    end
+    wait_burst();
+    len      = 8'(fresh.size() - 1);
+    write_id = 4'($urandom);
+    read_id  = 4'($urandom);
+    fork
+      axi.write_burst(write_id, addr[23:0], len, SIZE_BEAT, BURST_INCR, fresh, 0, bresp, bid,
+                      write_aborted);
+      axi.read_burst(read_id, addr[23:0], len, SIZE_BEAT, BURST_INCR, data, resp, rid, last,
+                     read_aborted);
+    join
+    if (write_aborted || read_aborted) begin
+      sb.fail($sformatf("write and read burst at %06h lost to reset", addr[23:0]));
+      return;
+    end
+    sb.check(bresp === RESP_OKAY && bid === write_id, $sformatf(
+             "write burst at %06h answered %s ID %h, expected OKAY ID %h",
+             addr[23:0],
+             resp_name(
+                 bresp
+             ),
+             bid,
+             write_id
+             ));
+    read_first = axi.ar_time < axi.aw_time;
+    if (data.size() != fresh.size())
+      sb.fail(
+          $sformatf(
+          "read burst at %06h of %0d beats ended after %0d", addr[23:0], fresh.size(), data.size()
+          ));
+    for (int unsigned k = 0; k < data.size(); k++) begin
+      logic [255:0] want;
+      want = read_first ? stale[k] : fresh[k];
+      sb.check(
+          resp[k] === RESP_OKAY && rid[k] === read_id && last[k] == (k == fresh.size() - 1) &&
+          data[k] === want,
+          $sformatf(
+          "read beat %0d at %06h (%s first) answered %s ID %h RLAST %0b\n    got      %h\n    expected %h",
+          k,
+          addr[23:0],
+          read_first ? "read" : "write",
+          resp_name(
+              resp[k]
+          ),
+          rid[k],
+          last[k],
+          data[k],
+          want
+          ));
+    end
+  endtask
+
+  // A register write and read at once. The read returns OLD when it was taken
+  // no later than the write, NEW when taken after B, and either in between.
+  task automatic cmd_register_pair(bit want_error);
+    logic [255:0] write_addr;
+    logic [255:0] write_data;
+    logic [255:0] read_addr;
+    logic [255:0] previous;
+    logic [255:0] updated;
+    logic [255:0] mask;
+    logic [  1:0] write_resp;
+    logic [  1:0] read_resp;
+    logic [ 31:0] data;
+    logic [  1:0] want;
+    bit           write_aborted;
+    bit           read_aborted;
+    bit           early;
+    bit           late;
+    bit           ok;
+
+    if (!arity(5, 6) || !arg_hex(1, 4, write_addr) || !arg_hex(2, 8, write_data)) return;
+    if (!arg_hex(3, 4, read_addr) || !arg_hex(4, 8, previous) || !arg_hex(5, 8, updated)) return;
+    mask = 256'hffff_ffff;
+    if (tokens.size() > 6 && !arg_hex(6, 8, mask)) return;
+    want = want_error ? RESP_SLVERR : RESP_OKAY;
+    fork
+      axil.write(write_addr[15:0], write_data[31:0], 4'hf, write_resp, write_aborted);
+      axil.read(read_addr[15:0], data, read_resp, read_aborted);
+    join
+    if (write_aborted || read_aborted) begin
+      sb.fail($sformatf(
+              "register write %04h and read %04h lost to reset", write_addr[15:0], read_addr[15:0]
+              ));
+      return;
+    end
+    sb.check(write_resp === want, $sformatf(
+             "write %04h <- %08h beside a read answered %s, expected %s",
+             write_addr[15:0],
+             write_data[31:0],
+             resp_name(
+                 write_resp
+             ),
+             resp_name(
+                 want
+             )
+             ));
+    early = axil.ar_time <= axil.write_time;
+    late = axil.ar_time > axil.b_time;
+    ok = (data & mask[31:0]) === (previous[31:0] & mask[31:0]);
+    if (!early) ok = (late ? 1'b0 : ok) || (data & mask[31:0]) === (updated[31:0] & mask[31:0]);
+    sb.check(read_resp === RESP_OKAY && ok, $sformatf(
+             "read %04h beside a write gave %08h %s, expected %s mask %08h OKAY",
+             read_addr[15:0],
+             data,
+             resp_name(
+                 read_resp
+             ),
+             early ? $sformatf(
+                 "%08h", previous[31:0]
+             ) : (late ? $sformatf(
+                 "%08h", updated[31:0]
+             ) : $sformatf(
+                 "%08h or %08h", previous[31:0], updated[31:0]
+             )),
+             mask[31:0]
+             ));
+  endtask
+
+  // At least COUNT bursts were taken while a write and a read both waited
+  task automatic cmd_contended();
+    longint unsigned count;
+    if (!arity(1, 1) || !arg_dec(1, count)) return;
+    sb.note($sformatf("%0d AXI4 bursts taken while both kinds waited", axi.contended));
+    sb.check(
+        axi.contended >= count, $sformatf(
+        "%0d AXI4 bursts taken while both kinds waited, expected at least %0d", axi.contended, count
+        ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // First cycle after reset
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PORT_AXIL_AW = 0;
+  localparam int unsigned PORT_AXIL_W = 1;
+  localparam int unsigned PORT_AXIL_AR = 2;
+  localparam int unsigned PORT_AXI_AW = 3;
+  localparam int unsigned PORT_AXI_W = 4;
+  localparam int unsigned PORT_AXI_AR = 5;
+  localparam int unsigned PORT_EVENT = 6;
+  localparam int unsigned PORT_INVSENS = 7;
+  localparam int unsigned PORTS = 8;
+
+  function logic [PORTS-1:0] port_valids();
+    logic [PORTS-1:0] valid;
+    valid[PORT_AXIL_AW] = axil.vif.awvalid;
+    valid[PORT_AXIL_W]  = axil.vif.wvalid;
+    valid[PORT_AXIL_AR] = axil.vif.arvalid;
+    valid[PORT_AXI_AW]  = axi.vif.awvalid;
+    valid[PORT_AXI_W]   = axi.vif.wvalid;
+    valid[PORT_AXI_AR]  = axi.vif.arvalid;
+    valid[PORT_EVENT]   = events.vif.tvalid;
+    valid[PORT_INVSENS] = invsens == null ? 1'b0 : invsens.vif.tvalid;
+    return valid;
+  endfunction
+
+  function logic [PORTS-1:0] port_readies();
+    logic [PORTS-1:0] ready;
+    ready[PORT_AXIL_AW] = axil.vif.awready;
+    ready[PORT_AXIL_W]  = axil.vif.wready;
+    ready[PORT_AXIL_AR] = axil.vif.arready;
+    ready[PORT_AXI_AW]  = axi.vif.awready;
+    ready[PORT_AXI_W]   = axi.vif.wready;
+    ready[PORT_AXI_AR]  = axi.vif.arready;
+    ready[PORT_EVENT]   = events.vif.tready;
+    ready[PORT_INVSENS] = invsens == null ? 1'b0 : invsens.vif.tready;
+    return ready;
+  endfunction
+
+  // The block leaves reset on the second edge after aresetn rises, and the
+  // edge after that samples its first cycle out of reset. No ready may be high
+  // up to and including that edge. The first edge of the run is skipped, as
+  // the assertions skip it.
+  task automatic watch_resets();
+    int unsigned             since;
+    logic        [PORTS-1:0] ready;
+
+    since = 0;
+    @(negedge sys.aclk);
+    forever begin
+      @(posedge sys.aclk);
+      if (!sys.aresetn) since = 0;
+      else if (since <= RELEASE_CYCLES) since++;
+      else continue;
+      ready = port_readies();
+      if (ready !== '0)
+        sb.fail($sformatf(
+                "ready %b high %s",
+                ready,
+                since == 0 ? "in reset" : $sformatf(
+                    "%0d edges after aresetn rose", since
+                )
+                ));
+      if (since == RELEASE_CYCLES + 1) begin
+        first_offers = port_valids();
+        releases++;
+      end
+    end
+  endtask
+
+  // Every listed port offered a transfer in the first cycle after the last
+  // reset ended
+  task automatic cmd_first_offer();
+    logic [PORTS-1:0] want;
+    if (releases == releases_checked) begin
+      sb.fail("no reset has ended since the last first_offer");
+      return;
+    end
+    releases_checked = releases;
+    want = '0;
+    if (tokens.size() == 1) want = invsens == null ? 8'h7f : 8'hff;
+    for (int k = 1; k < tokens.size(); k++) begin
+      case (tokens[k])
+        "axil":    want |= 8'h07;
+        "axi":     want |= 8'h38;
+        "event":   want |= 8'h40;
+        "invsens": want |= 8'h80;
+        default: begin
+          syntax($sformatf("unknown port group '%s'", tokens[k]));
+          return;
+        end
+      endcase
+    end
+    sb.check((first_offers & want) === want, $sformatf(
+             "valid %b in the first cycle after reset, expected %b under mask %b",
+             first_offers & want,
+             want,
+             want
+             ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -780,7 +1085,7 @@ class ao_script;
   endtask
 
   task automatic wait_background();
-    while (reset_pending || burst_pending) @(posedge sys.aclk);
+    wait (!reset_pending && !write_pending && !read_pending);
   endtask
 
   // Counters may show a word up to COUNTER_SETTLE cycles after it was taken
@@ -834,6 +1139,15 @@ class ao_script;
         wait_burst();
         cmd_mem_read_error();
       end
+      "mem_mix": begin
+        wait_burst();
+        cmd_mem_mix();
+      end
+      "mem_rw":      cmd_mem_rw();
+      "rw":          cmd_register_pair(1'b0);
+      "rw_err":      cmd_register_pair(1'b1);
+      "contended":   cmd_contended();
+      "first_offer": cmd_first_offer();
       "bg_mem_wr":   cmd_background_burst(1'b1);
       "bg_mem_rd":   cmd_background_burst(1'b0);
       "wait_bg":     if (arity(0, 0)) wait_background();
@@ -870,6 +1184,9 @@ class ao_script;
     dir = slash < 0 ? "." : (slash == 0 ? "" : path.substr(0, slash - 1));
     file = slash < 0 ? path : path.substr(slash + 1, path.len() - 1);
     sb.where = file;
+    fork
+      watch_resets();
+    join_none
 
     fd = $fopen(path, "r");
     if (fd == 0) begin

@@ -242,6 +242,7 @@ module tb_top;
     axil.stall_pct = stall_pct;
     axi.gap_pct    = gap_pct;
     axi.stall_pct  = stall_pct;
+    axi.sb         = sb;
     events.gap_pct = gap_pct;
     if (invsens != null) invsens.gap_pct = gap_pct;
     sink.stall_pct = stall_pct;
@@ -262,6 +263,7 @@ module tb_top;
     fork
       events.run();
       sink.run();
+      axi.monitor();
     join_none
     if (invsens != null)
       fork

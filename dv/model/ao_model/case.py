@@ -1260,3 +1260,7 @@ BUILDERS.update(counter_cases.BUILDERS)
 from . import long_random  # noqa: E402
 
 BUILDERS.update(long_random.BUILDERS)
+
+from . import host_cases  # noqa: E402
+
+BUILDERS.update(host_cases.BUILDERS)
