@@ -473,7 +473,7 @@ def run(args):
         for test in tests_of(row) or []:
             needed[test["name"]] = test
     for case in sorted({t["case"] for t in needed.values() if t["kind"] == "case"}):
-        run_tests.generate_case(case, build)
+        run_tests.generate_case(case, build, case, None)
     clean, _ = make_copy({"id": "clean"}, build)
     limits, broken = {}, []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
