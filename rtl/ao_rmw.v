@@ -28,45 +28,48 @@ module ao_rmw #(
   // ---------------------------------------------------------------------------
   // Pipeline layout
   // ---------------------------------------------------------------------------
-  // An increment reads its word in s0, adds in s(RAM_LATENCY) and writes in
-  // the write-back stage wb. A read issued up to RAM_LATENCY + 1 cycles after
-  // an older increment to the same word misses that write, so the results of
-  // the last RAM_LATENCY + 1 adds are kept for forwarding (history entry 0 is
-  // wb). The forward select is decided in s0 and travels with the increment.
-  localparam integer HISTORY = RAM_LATENCY + 1;
+  // An increment reads its word in s0, adds in s(RAM_LATENCY + 1) and writes
+  // in the write-back stage wb. The read data is registered once before the
+  // add, to keep the macro's output delay out of the adder stage. A read
+  // issued up to RAM_LATENCY + 2 cycles after an older increment to the same
+  // word misses that write, so the results of the last RAM_LATENCY + 2 adds
+  // are kept for forwarding (history entry 0 is wb). The forward select is
+  // decided in s0 and travels with the increment.
+  localparam integer PIPE = RAM_LATENCY + 1;
+  localparam integer HISTORY = PIPE + 1;
 
   localparam [ACC_W-1:0] ACC_MAX = {ACC_W{1'b1}};
   localparam [HISTORY-1:0] HIST_ONE = 1;
 
-  wire    [            BANK_AW-1:0] rmw_addr_s0 = arb_bank_payload[0+:BANK_AW];
-  wire    [              ACC_W-1:0] rmw_inc_s0 = arb_bank_payload[BANK_AW+:ACC_W];
-  wire                              rmw_valid_s0 = arb_bank_valid & ~dir_sel;
+  wire    [      BANK_AW-1:0] rmw_addr_s0 = arb_bank_payload[0+:BANK_AW];
+  wire    [        ACC_W-1:0] rmw_inc_s0 = arb_bank_payload[BANK_AW+:ACC_W];
+  wire                        rmw_valid_s0 = arb_bank_valid & ~dir_sel;
 
   // Element k is stage s(k+1)
-  reg     [        RAM_LATENCY-1:0] rmw_valid_s;
-  reg     [RAM_LATENCY*BANK_AW-1:0] rmw_addr_s;
-  reg     [  RAM_LATENCY*ACC_W-1:0] rmw_inc_s;
-  reg     [RAM_LATENCY*HISTORY-1:0] rmw_fwd_s;
+  reg     [         PIPE-1:0] rmw_valid_s;
+  reg     [ PIPE*BANK_AW-1:0] rmw_addr_s;
+  reg     [   PIPE*ACC_W-1:0] rmw_inc_s;
+  reg     [ PIPE*HISTORY-1:0] rmw_fwd_s;
 
-  reg                               rmw_valid_wb;
-  reg     [            BANK_AW-1:0] rmw_addr_wb;
-  reg     [              ACC_W-1:0] rmw_data_wb;
+  reg                         rmw_valid_wb;
+  reg     [      BANK_AW-1:0] rmw_addr_wb;
+  reg     [        ACC_W-1:0] rmw_data_wb;
 
   // Element k is history entry k + 1
-  reg     [  RAM_LATENCY*ACC_W-1:0] rmw_hist;
-  wire    [      HISTORY*ACC_W-1:0] rmw_hist_all = {rmw_hist, rmw_data_wb};
+  reg     [   PIPE*ACC_W-1:0] rmw_hist;
+  wire    [HISTORY*ACC_W-1:0] rmw_hist_all = {rmw_hist, rmw_data_wb};
 
   // ---------------------------------------------------------------------------
   // Forward select
   // ---------------------------------------------------------------------------
   // The increment in stage s(k+1) now becomes history entry k when this one
   // adds, and the one in wb becomes the oldest entry. The youngest hit wins.
-  reg     [            HISTORY-1:0] rmw_hit_s0;
-  wire    [            HISTORY-1:0] rmw_fwd_s0 = rmw_hit_s0 & (~rmw_hit_s0 + HIST_ONE);
-  integer                           hk;
+  reg     [      HISTORY-1:0] rmw_hit_s0;
+  wire    [      HISTORY-1:0] rmw_fwd_s0 = rmw_hit_s0 & (~rmw_hit_s0 + HIST_ONE);
+  integer                     hk;
 
   always @* begin
-    for (hk = 0; hk < RAM_LATENCY; hk = hk + 1) begin
+    for (hk = 0; hk < PIPE; hk = hk + 1) begin
       rmw_hit_s0[hk] = rmw_valid_s[hk] & (rmw_addr_s[hk*BANK_AW+:BANK_AW] == rmw_addr_s0);
     end
     rmw_hit_s0[HISTORY-1] = rmw_valid_wb & (rmw_addr_wb == rmw_addr_s0);
@@ -79,10 +82,10 @@ module ao_rmw #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rmw_valid_s <= {RAM_LATENCY{1'b0}};
+      rmw_valid_s <= {PIPE{1'b0}};
     end else begin
       rmw_valid_s[0] <= rmw_valid_s0;
-      for (st = 1; st < RAM_LATENCY; st = st + 1) begin
+      for (st = 1; st < PIPE; st = st + 1) begin
         rmw_valid_s[st] <= rmw_valid_s[st-1];
       end
     end
@@ -92,7 +95,7 @@ module ao_rmw #(
     rmw_addr_s[0+:BANK_AW] <= rmw_addr_s0;
     rmw_inc_s[0+:ACC_W]    <= rmw_inc_s0;
     rmw_fwd_s[0+:HISTORY]  <= rmw_fwd_s0;
-    for (st = 1; st < RAM_LATENCY; st = st + 1) begin
+    for (st = 1; st < PIPE; st = st + 1) begin
       rmw_addr_s[st*BANK_AW+:BANK_AW] <= rmw_addr_s[(st-1)*BANK_AW+:BANK_AW];
       rmw_inc_s[st*ACC_W+:ACC_W]      <= rmw_inc_s[(st-1)*ACC_W+:ACC_W];
       rmw_fwd_s[st*HISTORY+:HISTORY]  <= rmw_fwd_s[(st-1)*HISTORY+:HISTORY];
@@ -102,9 +105,10 @@ module ao_rmw #(
   // ---------------------------------------------------------------------------
   // Add with saturation
   // ---------------------------------------------------------------------------
-  localparam integer LAST = RAM_LATENCY - 1;
+  localparam integer LAST = PIPE - 1;
 
   wire    [  ACC_W-1:0] rmw_ram_data;
+  reg     [  ACC_W-1:0] rmw_ram_q;
   wire    [HISTORY-1:0] rmw_fwd_add = rmw_fwd_s[LAST*HISTORY+:HISTORY];
   wire    [  ACC_W-1:0] rmw_inc_add = rmw_inc_s[LAST*ACC_W+:ACC_W];
   reg     [  ACC_W-1:0] rmw_base;
@@ -115,38 +119,50 @@ module ao_rmw #(
     for (fk = 0; fk < HISTORY; fk = fk + 1) begin
       rmw_base = rmw_base | ({ACC_W{rmw_fwd_add[fk]}} & rmw_hist_all[fk*ACC_W+:ACC_W]);
     end
-    if (~|rmw_fwd_add) rmw_base = rmw_ram_data;
+    if (~|rmw_fwd_add) rmw_base = rmw_ram_q;
   end
 
   wire [ACC_W:0] rmw_sum = {1'b0, rmw_base} + {1'b0, rmw_inc_add};
   wire [ACC_W-1:0] rmw_result = rmw_sum[ACC_W] ? ACC_MAX : rmw_sum[ACC_W-1:0];
-  // The result is the maximum exactly when base + inc + 1 carries out. That
-  // carry is taken instead of comparing the result, which comes later.
-  wire [ACC_W:0] rmw_sum_next = {1'b0, rmw_base} + {1'b0, rmw_inc_add} + {{ACC_W{1'b0}}, 1'b1};
-  wire rmw_reach_max = (rmw_base != ACC_MAX) & rmw_sum_next[ACC_W];
 
   // ---------------------------------------------------------------------------
   // Write-back and history
   // ---------------------------------------------------------------------------
+  reg rmw_base_max_wb;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rmw_valid_wb  <= 1'b0;
-      rmw_inc_pulse <= 1'b0;
-      rmw_sat_pulse <= 1'b0;
+      rmw_valid_wb <= 1'b0;
     end else begin
-      rmw_valid_wb  <= rmw_valid_s[LAST];
-      rmw_inc_pulse <= rmw_valid_s[LAST];
-      rmw_sat_pulse <= rmw_valid_s[LAST] & rmw_reach_max;
+      rmw_valid_wb <= rmw_valid_s[LAST];
     end
   end
 
   always @(posedge clk) begin
-    rmw_addr_wb <= rmw_addr_s[LAST*BANK_AW+:BANK_AW];
-    rmw_data_wb <= rmw_result;
-    rmw_hist    <= rmw_hist_all[0+:RAM_LATENCY*ACC_W];
+    rmw_ram_q       <= rmw_ram_data;
+    rmw_addr_wb     <= rmw_addr_s[LAST*BANK_AW+:BANK_AW];
+    rmw_data_wb     <= rmw_result;
+    rmw_base_max_wb <= &rmw_base;
+    rmw_hist        <= rmw_hist_all[0+:PIPE*ACC_W];
   end
 
-  assign rmw_idle = ~|rmw_valid_s & ~rmw_valid_wb;
+  // ---------------------------------------------------------------------------
+  // Count pulses
+  // ---------------------------------------------------------------------------
+  // The pulses follow the write-back by one cycle, so that the saturation test
+  // reads the written word instead of sitting behind the adder. A word reached
+  // the maximum when it is written as 2^32 - 1 and was below that before.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_inc_pulse <= 1'b0;
+      rmw_sat_pulse <= 1'b0;
+    end else begin
+      rmw_inc_pulse <= rmw_valid_wb;
+      rmw_sat_pulse <= rmw_valid_wb & ~rmw_base_max_wb & (&rmw_data_wb);
+    end
+  end
+
+  assign rmw_idle = ~|rmw_valid_s & ~rmw_valid_wb & ~rmw_inc_pulse;
 
   // ---------------------------------------------------------------------------
   // Bank RAM

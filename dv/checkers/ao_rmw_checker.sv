@@ -28,6 +28,9 @@ module ao_rmw_checker #(
 );
 
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
+  // Cycles from an increment's issue to its write-back, and to its pulses
+  localparam int WB_DELAY = RAM_LATENCY + 2;
+  localparam int PULSE_DELAY = WB_DELAY + 1;
 
   // ---------------------------------------------------------------------------
   // Ownership
@@ -40,10 +43,10 @@ module ao_rmw_checker #(
 
   a_fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arb_bank_valid && !dir_sel |-> ##(RAM_LATENCY + 1) rmw_inc_pulse);
+      arb_bank_valid && !dir_sel |-> ##(PULSE_DELAY) rmw_inc_pulse);
 
   a_inc_pulse_is_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_inc_pulse == rmw_valid_wb);
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 rmw_inc_pulse == $past(rmw_valid_wb));
 
   a_sat_with_inc :
   assert property (@(posedge clk) disable iff (!rst_n) rmw_sat_pulse |-> rmw_inc_pulse);
@@ -53,14 +56,17 @@ module ao_rmw_checker #(
   // ---------------------------------------------------------------------------
   // Each write-back must equal the last value written to its word plus its
   // own increment, saturated. Words are checked once every bit is known.
-  logic [ACC_W-1:0] shadow     [        DEPTH];
-  logic [ACC_W-1:0] known      [        DEPTH];
-  logic [ACC_W-1:0] inc_line   [RAM_LATENCY+1];
+  logic [ACC_W-1:0] shadow         [   DEPTH];
+  logic [ACC_W-1:0] known          [   DEPTH];
+  logic [ACC_W-1:0] inc_line       [WB_DELAY];
   logic [  ACC_W:0] sum;
   logic [ACC_W-1:0] expected;
   logic             word_known;
   logic             data_ok;
-  logic             sat_ok;
+  logic             sat_check;
+  logic             sat_expected;
+  logic             sat_check_q;
+  logic             sat_expected_q;
 
   initial begin
     for (int i = 0; i < DEPTH; i++) known[i] = '0;
@@ -68,16 +74,27 @@ module ao_rmw_checker #(
 
   always_ff @(posedge clk) begin
     inc_line[0] <= arb_bank_payload[BANK_AW+:ACC_W];
-    for (int i = 1; i <= RAM_LATENCY; i++) inc_line[i] <= inc_line[i-1];
+    for (int i = 1; i < WB_DELAY; i++) inc_line[i] <= inc_line[i-1];
   end
 
   always_comb begin
-    sum = {1'b0, shadow[rmw_addr_wb]} + {1'b0, inc_line[RAM_LATENCY]};
+    sum = {1'b0, shadow[rmw_addr_wb]} + {1'b0, inc_line[WB_DELAY-1]};
     expected = sum[ACC_W] ? ACC_MAX : sum[ACC_W-1:0];
     word_known = (known[rmw_addr_wb] == ACC_MAX);
     data_ok = !rmw_valid_wb || !word_known || (rmw_data_wb == expected);
-    sat_ok     = !rmw_valid_wb || !word_known
-        || (rmw_sat_pulse == ((shadow[rmw_addr_wb] != ACC_MAX) && (expected == ACC_MAX)));
+    sat_check = rmw_valid_wb && word_known;
+    sat_expected = (shadow[rmw_addr_wb] != ACC_MAX) && (expected == ACC_MAX);
+  end
+
+  // The saturation pulse follows its write-back by one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_check_q    <= 1'b0;
+      sat_expected_q <= 1'b0;
+    end else begin
+      sat_check_q    <= sat_check;
+      sat_expected_q <= sat_expected;
+    end
   end
 
   always @(posedge clk) begin
@@ -93,7 +110,8 @@ module ao_rmw_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) data_ok);
 
   a_sat_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) sat_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sat_check_q |-> rmw_sat_pulse == sat_expected_q);
 
   // ---------------------------------------------------------------------------
   // Increments in flight
@@ -101,9 +119,9 @@ module ao_rmw_checker #(
   // issue_line[k] holds the increments issued k + 1 cycles ago. The idle flag
   // is compared one cycle late, against a registered copy, so the property
   // reads flops only.
-  logic [RAM_LATENCY:0] issue_line;
-  logic [RAM_LATENCY:0] issue_line_q;
-  logic                 idle_q;
+  logic [PULSE_DELAY-1:0] issue_line;
+  logic [PULSE_DELAY-1:0] issue_line_q;
+  logic                   idle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,7 +129,7 @@ module ao_rmw_checker #(
       issue_line_q <= '0;
       idle_q       <= 1'b1;
     end else begin
-      issue_line   <= {issue_line[RAM_LATENCY-1:0], arb_bank_valid && !dir_sel};
+      issue_line   <= {issue_line[PULSE_DELAY-2:0], arb_bank_valid && !dir_sel};
       issue_line_q <= issue_line;
       idle_q       <= rmw_idle;
     end
@@ -121,7 +139,7 @@ module ao_rmw_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) idle_q == (issue_line_q == '0));
 
   a_inc_pulse_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_inc_pulse == issue_line[RAM_LATENCY]);
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_inc_pulse == issue_line[PULSE_DELAY-1]);
 
   // ---------------------------------------------------------------------------
   // Direct reads against the shadow
@@ -129,15 +147,16 @@ module ao_rmw_checker #(
   // A read returns the word as it was before a write in the same cycle. The
   // data is registered once more before the compare.
   logic [RAM_LATENCY:0] read_line;
-  logic [  ACC_W-1:0] read_expected [RAM_LATENCY+1];
-  logic [  ACC_W-1:0] read_data_q;
+  logic [ACC_W-1:0] read_expected[RAM_LATENCY+1];
+  logic [ACC_W-1:0] read_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_line <= '0;
     end else begin
-      read_line <= {read_line[RAM_LATENCY-1:0],
-                    dir_sel && dir_rd_en && known[dir_rd_addr] == ACC_MAX};
+      read_line <= {
+        read_line[RAM_LATENCY-1:0], dir_sel && dir_rd_en && known[dir_rd_addr] == ACC_MAX
+      };
     end
   end
 

@@ -36,7 +36,7 @@ module ao_rmw_cover #(
 
   covergroup cg_rmw @(posedge clk);
     cp_distance: coverpoint distance iff (rst_n && rmw_valid_s0) {
-      bins none = {0}; bins distance[] = {[1 : 3]};
+      bins none = {0}; bins distance[] = {[1 : HISTORY]};
     }
     cp_multiple_hits: coverpoint (hits > 1) iff (rst_n && rmw_valid_s0) {bins seen = {1'b1};}
     cp_saturation: coverpoint rmw_sat_pulse iff (rst_n) {bins seen = {1'b1};}

@@ -24,8 +24,10 @@ module ao_rmw_formal #(
   // Sizes
   // ---------------------------------------------------------------------------
   // An increment issued in cycle t is written at the end of cycle
-  // t + RAM_LATENCY + 1, so the direct port may take the RAM one cycle later.
-  localparam int WRITE_DELAY = RAM_LATENCY + 1;
+  // t + RAM_LATENCY + 2, so the direct port may take the RAM one cycle later.
+  // Its pulses follow one cycle after the write.
+  localparam int WRITE_DELAY = RAM_LATENCY + 2;
+  localparam int PULSE_DELAY = WRITE_DELAY + 1;
   localparam int QUIET_MIN = WRITE_DELAY + 1;
   localparam int QUIET_W = $clog2(QUIET_MIN + 1);
   localparam logic [ACC_W-1:0] ACC_MAX = '1;
@@ -175,9 +177,25 @@ module ao_rmw_formal #(
       if (hit_due) assert (ram_wr_mask == ACC_MAX);
       if (hit_due && word_known == '1) begin
         assert (ram_wr_data == word_expected);
-        assert (rmw_sat_pulse == reach_max);
       end
     end
+  end
+
+  logic sat_check_q;
+  logic reach_max_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_check_q <= 1'b0;
+      reach_max_q <= 1'b0;
+    end else begin
+      sat_check_q <= !dir_sel && hit_due && word_known == '1;
+      reach_max_q <= reach_max;
+    end
+  end
+
+  always_comb begin
+    if (checking && sat_check_q) assert (rmw_sat_pulse == reach_max_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -209,16 +227,16 @@ module ao_rmw_formal #(
   // ---------------------------------------------------------------------------
   // Write pulses
   // ---------------------------------------------------------------------------
-  logic [WRITE_DELAY-1:0] inc_line;
+  logic [PULSE_DELAY-1:0] inc_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) inc_line <= '0;
-    else inc_line <= {inc_line[WRITE_DELAY-2:0], arb_bank_valid};
+    else inc_line <= {inc_line[PULSE_DELAY-2:0], arb_bank_valid};
   end
 
   always_comb begin
     if (checking) begin
-      assert (rmw_inc_pulse == inc_line[WRITE_DELAY-1]);
+      assert (rmw_inc_pulse == inc_line[PULSE_DELAY-1]);
       assert (rmw_idle == (inc_line == '0));
       if (!rmw_inc_pulse) assert (!rmw_sat_pulse);
     end
@@ -244,7 +262,7 @@ module ao_rmw_formal #(
   always_comb begin
     if (checking) begin
       cover (read_line[RAM_LATENCY-1] && rmw_rd_data == ACC_MAX);
-      cover (hit_due && word_known == '1 && rmw_sat_pulse);
+      cover (sat_check_q && rmw_sat_pulse);
       cover (read_line[RAM_LATENCY-1] && back_to_back);
     end
   end

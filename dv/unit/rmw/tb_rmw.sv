@@ -138,11 +138,11 @@ module tb_rmw #(
 
   // Called at a falling edge: drives one increment, or none, for the next
   // rising edge and adds it to the model at once. Idle must follow the last
-  // RAM_LATENCY + 1 issues.
+  // RAM_LATENCY + 3 issues.
   task automatic cycle_increment(bit valid, int addr, logic [ACC_W-1:0] inc);
     logic [  ACC_W:0] sum;
     logic [ACC_W-1:0] old;
-    if (rmw_idle !== (issued[RAM_LATENCY:0] == '0)) fail("idle flag wrong");
+    if (rmw_idle !== (issued[RAM_LATENCY+2:0] == '0)) fail("idle flag wrong");
     else passed++;
     issued = {issued[14:0], valid};
     arb_bank_valid = valid;
@@ -168,7 +168,7 @@ module tb_rmw #(
   endfunction
 
   task automatic drain();
-    repeat (RAM_LATENCY + 3) cycle_increment(1'b0, 0, '0);
+    repeat (RAM_LATENCY + 5) cycle_increment(1'b0, 0, '0);
     if (!rmw_idle) fail("not idle after drain");
   endtask
 
