@@ -146,25 +146,55 @@ def read_points(path):
     return points
 
 
+ANCHOR = re.compile(r'^(\S+)\s+"((?:[^"\\]|\\.)+)"(-\d+)?(\+\d+)?\s+(\S.*)$')
+
+
+def anchor_lines(source, anchor):
+    """Lines of source (1-based) whose text contains anchor."""
+    with open(os.path.join(ROOT, source)) as handle:
+        return [number for number, text in enumerate(handle, 1)
+                if anchor in text]
+
+
 def read_exclusions(path):
+    """Rules keyed to source text, so that edits elsewhere cannot move them.
+
+    A code rule names a file, a quoted text found on exactly one line of it,
+    and optionally -M and +N to widen the rule to M lines above and N lines
+    below that line. A cover rule names one bin.
+    """
     lines, bins = [], []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
-            text = text.split("#", 1)[0].strip()
-            if not text:
+            text = text.strip()
+            if not text or text.startswith("#"):
                 continue
-            words = text.split(None, 2)
-            if len(words) < 3:
-                raise ValueError("%s:%d: an exclusion needs its reason"
-                                 % (path, number))
-            if words[0] == "cover":
+            if text.startswith("cover "):
+                words = text.split(None, 2)
+                if len(words) < 3:
+                    raise ValueError("%s:%d: an exclusion needs its reason"
+                                     % (path, number))
                 bins.append({"bin": words[1], "reason": words[2],
                              "where": number, "used": 0})
                 continue
-            first, _, last = words[1].partition("-")
-            lines.append({"file": words[0], "first": int(first),
-                          "last": int(last or first), "reason": words[2],
-                          "where": number, "used": 0})
+            match = ANCHOR.match(text)
+            if match is None:
+                raise ValueError("%s:%d: expected file, quoted source text, "
+                                 "optional -M+N and a reason" % (path, number))
+            source, anchor, above, below, reason = match.groups()
+            anchor = anchor.replace('\\"', '"')
+            try:
+                found = anchor_lines(source, anchor)
+            except OSError:
+                raise ValueError("%s:%d: no file %s" % (path, number, source))
+            if len(found) != 1:
+                raise ValueError("%s:%d: text found on %d lines of %s, "
+                                 "not exactly one" % (path, number,
+                                                      len(found), source))
+            first = found[0] - (int(above[1:]) if above else 0)
+            last = found[0] + (int(below[1:]) if below else 0)
+            lines.append({"file": source, "first": first, "last": last,
+                          "reason": reason, "where": number, "used": 0})
     return lines, bins
 
 
@@ -256,7 +286,23 @@ def main():
     parser.add_argument("--only", default="", help="comma list of test names")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the runs already on disk")
+    parser.add_argument("--check-exclusions", action="store_true",
+                        help="resolve the exclusions and print their lines")
     args = parser.parse_args()
+
+    if args.check_exclusions:
+        try:
+            excl_lines, excl_bins = read_exclusions(
+                os.path.join(ROOT, args.exclude))
+        except ValueError as error:
+            print("FAIL %s" % error)
+            return 1
+        for rule in excl_lines:
+            print("%-26s %5d-%-5d %s" % (rule["file"], rule["first"],
+                                         rule["last"], rule["reason"]))
+        for rule in excl_bins:
+            print("cover %s %s" % (rule["bin"], rule["reason"]))
+        return 0
 
     out = os.path.join(ROOT, args.build)
     os.makedirs(os.path.join(out, "runs"), exist_ok=True)
