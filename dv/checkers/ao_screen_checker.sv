@@ -3,6 +3,7 @@
 // =============================================================================
 
 module ao_screen_checker #(
+    parameter integer SENS        = 0,
     parameter integer EVENT_W     = 128,
     parameter integer CNT_COUNT   = 21,
     parameter integer CNT_ADD_W   = 8,
@@ -138,6 +139,10 @@ module ao_screen_checker #(
   assert property (@(posedge clk) disable iff (after_reset)
       scr_cnt_add[RESYNC*CNT_ADD_W-1:(TIME_MARK+1)*CNT_ADD_W] == 0);
 
+  a_sens_no_tof_reject :
+  assert property (@(posedge clk) disable iff (after_reset)
+      SENS != 0 |-> scr_cnt_add[AO_CNT_REJ_TOF*CNT_ADD_W+:CNT_ADD_W] == 0);
+
   a_resync_in_order :
   assert property (@(posedge clk) disable iff (after_reset)
       resync_add != 0 |-> crc_add == 0 && stale_add == 0);
@@ -221,6 +226,7 @@ module ao_screen_checker #(
 endmodule
 
 bind ao_screen ao_screen_checker #(
+    .SENS       (SENS),
     .EVENT_W    (AO_EVENT_W),
     .CNT_COUNT  (AO_CNT_COUNT),
     .CNT_ADD_W  (AO_CNT_ADD_W),

@@ -1,6 +1,8 @@
 [tasks]
-forward prove
-cover
+forward      prove recon
+forward_sens prove sens
+cover        cover recon
+cover_sens   cover sens
 
 [options]
 prove: mode prove
@@ -14,7 +16,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -I rtl/include --top ao_screen_formal ao_screen.v ao_screen_formal.sv
+recon: read_slang -I rtl/include -G SENS=0 --top ao_screen_formal ao_screen.v ao_screen_formal.sv
+sens: read_slang -I rtl/include -G SENS=1 --top ao_screen_formal ao_screen.v ao_screen_formal.sv
 prep -top ao_screen_formal
 memory_map
 techmap

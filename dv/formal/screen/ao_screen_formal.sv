@@ -1,7 +1,9 @@
 // =============================================================================
 // ao_screen_formal.sv : screen outcome and forwarding order proof
 // =============================================================================
-module ao_screen_formal (
+module ao_screen_formal #(
+    parameter int SENS = 0
+) (
     input logic         clk,
     input logic         rst_n,
     input logic [127:0] s_axis_event_tdata,
@@ -53,7 +55,7 @@ module ao_screen_formal (
   logic                  scr_busy;
 
   ao_screen #(
-      .SENS(0)
+      .SENS(SENS)
   ) u_dut (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -88,16 +90,16 @@ module ao_screen_formal (
       .scr_busy           (scr_busy)
   );
 
-  wire                 take = s_axis_event_tvalid && s_axis_event_tready;
-  wire                 pop = scr_valid && set_ready;
-  wire [COUNT_W-1:0]   out_count = u_dut.scr_out_count;
-  wire [        1:0]   out_rd_ptr = u_dut.scr_out_rd_ptr;
-  wire                 push_s2 = u_dut.scr_push_s2;
+  wire                take = s_axis_event_tvalid && s_axis_event_tready;
+  wire                pop = scr_valid && set_ready;
+  wire  [COUNT_W-1:0] out_count = u_dut.scr_out_count;
+  wire  [        1:0] out_rd_ptr = u_dut.scr_out_rd_ptr;
+  wire                push_s2 = u_dut.scr_push_s2;
 
   // ---------------------------------------------------------------------------
   // Start in reset
   // ---------------------------------------------------------------------------
-  logic started = 1'b0;
+  logic               started = 1'b0;
 
   always_ff @(posedge clk) started <= 1'b1;
 
@@ -105,7 +107,7 @@ module ao_screen_formal (
     if (!started) assume (!rst_n);
   end
 
-  wire checking = started && rst_n;
+  wire        checking = started && rst_n;
 
   // ---------------------------------------------------------------------------
   // Outcome of the word counted this cycle
@@ -142,8 +144,10 @@ module ao_screen_formal (
   always_comb begin
     if (checking) begin
       assert (words_add == take_line[2]);
-      if (words_add) assert ($countones(outcome) == 1);
-      else assert (outcome == '0);
+      if (words_add)
+        assert ($countones(outcome) == 1);
+        else assert (outcome == '0);
+      if (SENS != 0) assert (!outcome[7]);
     end
   end
 
