@@ -24,7 +24,8 @@ module ao_control_checker #(
     input wire             ctl_cmd_pending,
     input wire             ctl_flush_go,
     input wire             reg_run,
-    input wire             ctl_run_clear
+    input wire             ctl_run_clear,
+    input wire             swp_done
 );
 
   localparam [2:0] STATE_IDLE = 3'd0;
@@ -84,6 +85,12 @@ module ao_control_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ctl_sweep_start |-> ctl_state == STATE_SWEEP || ctl_state == STATE_CLEAR)
   else $error("sweep start outside SWEEP or CLEAR");
+
+  a_sweep_ends_on_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ctl_state == STATE_SWEEP || ctl_state == STATE_CLEAR) ##1 ctl_state != $past(ctl_state)
+      |-> $past(swp_done))
+  else $error("sweep left before its done pulse");
 
   a_leave_idle_no_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -166,5 +173,6 @@ bind ao_control ao_control_checker #(
     .ctl_cmd_pending  (ctl_cmd_pending),
     .ctl_flush_go     (ctl_flush_go),
     .reg_run          (reg_run),
-    .ctl_run_clear    (ctl_run_clear)
+    .ctl_run_clear    (ctl_run_clear),
+    .swp_done         (swp_done)
 );

@@ -182,13 +182,35 @@ module ao_control_formal #(
   end
 
   // ---------------------------------------------------------------------------
-  // Dispatch only in RUN
+  // Sweep runs alone
+  // ---------------------------------------------------------------------------
+  // The pulse starts SWEEP or CLEAR, and only the done pulse of the sweep
+  // ends them.
+  logic swp_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) swp_done_q <= 1'b0;
+    else swp_done_q <= swp_done;
+  end
+
+  always_comb begin
+    if (checking) begin
+      if (ctl_sweep_start) assert (ctl_state == AO_ST_SWEEP || ctl_state == AO_ST_CLEAR);
+      if ((state_q == AO_ST_SWEEP || state_q == AO_ST_CLEAR) && ctl_state != state_q) begin
+        assert (swp_done_q);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Dispatch and stream take only in RUN
   // ---------------------------------------------------------------------------
   always_comb begin
     if (checking && ctl_rec_valid != '0) begin
       assert (ctl_state == AO_ST_RUN);
       assert ((ctl_rec_valid & (ctl_rec_valid - 1'b1)) == '0);
     end
+    if (checking && ctl_take) assert (ctl_state == AO_ST_RUN);
   end
 
   // ---------------------------------------------------------------------------
