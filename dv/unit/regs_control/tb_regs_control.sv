@@ -7,7 +7,7 @@
 `define TB_SEED 1
 `endif
 `ifndef TB_RANDOM_CYCLES
-`define TB_RANDOM_CYCLES 6000
+`define TB_RANDOM_CYCLES 20000
 `endif
 
 module tb_regs_control #(
