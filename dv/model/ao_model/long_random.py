@@ -19,6 +19,7 @@ FLOOR_MAX = (1 << 24) - 1
 # Forward sum error per step and largest voxel, over the 2^-10 target
 PRECISION = 6e-5 * 2 ** 10
 LENGTH_MAX = math.sqrt(3.0)
+SPREAD_MAX = 4.0
 
 
 # -----------------------------------------------------------------------------
@@ -59,7 +60,7 @@ def make_phantom(session, name, radius):
 
 
 # -----------------------------------------------------------------------------
-# Faulted link: injected rejects, sequence gaps and stale runs that resync
+# Faulted link with rejects, sequence gaps and resync runs
 # -----------------------------------------------------------------------------
 class Link:
     """Numbers words the way the link would and injects faults at random.
@@ -82,6 +83,7 @@ class Link:
         self.injected = {kind: 0 for kind in cs.REJECT_CLASSES}
         self.lost = 0
         self.resyncs = 0
+        self.commands = 0
         self.words = 0
 
     def draw(self):
@@ -151,7 +153,7 @@ class Link:
 
 
 # -----------------------------------------------------------------------------
-# Reference: the clean words alone, on a copy of the model
+# Reference model of the clean words
 # -----------------------------------------------------------------------------
 class Reference:
     def __init__(self, model):
@@ -222,21 +224,38 @@ def floor_for(model, words):
     return max(value, 1)
 
 
-def invsens_for(session, x_limit):
-    """Inverse sensitivity as the other cases size it, scaled down where the
-    new image would pass X_LIMIT, so that the FLOOR of the next subset stays
-    within its field. Returns the image and its fraction bits."""
+def invsens_for(session, x_limit, power):
+    """Inverse sensitivity with the z profile of the other cases, times the
+    accumulator to the power -POWER, so that the new image is narrower than
+    the accumulator. It is scaled for a median update ratio near one, or
+    lower where the new image would pass X_LIMIT. Returns the image and its
+    fraction bits.
+
+    A wide image needs a high FLOOR (floor_for), which would clamp most
+    events of the later subsets.
+    """
     model = session.model
-    invsens, frac = cs.invsens_image(session, model.acc)
-    product = np.asarray(model.image, dtype=np.float64) * \
-        np.asarray(model.acc, dtype=np.float64) * \
-        np.asarray(invsens, dtype=np.float64)
-    largest = product.max() / 2.0 ** (model.reg["ACC_FRAC"] + frac)
-    limit = x_limit * 2.0 ** model.reg["IMG_FRAC"]
-    if largest > limit:
-        scale = limit / largest
-        invsens = [int(math.floor(v * scale)) for v in invsens]
-    return invsens, frac
+    size = session.size
+    reg = model.reg
+    mask = np.array(size.fov_mask())
+    z = np.repeat(np.arange(size.nz), size.nx * size.ny)
+    shape = 1.0 + 0.5 * np.abs(z - size.center[2]) / (size.nz / 2.0)
+    acc = np.asarray(model.acc, dtype=np.float64) / 2.0 ** reg["ACC_FRAC"]
+    used = mask & (acc > 0)
+    if not used.any():
+        raise cs.CaseError("the subset left the accumulator empty")
+    spread = np.ones_like(acc)
+    spread[used] = (acc[used] / np.median(acc[used])) ** -power
+    shape *= np.minimum(spread, SPREAD_MAX)
+    inverse = np.where(mask, shape / np.median(acc[used] * shape[used]), 0.0)
+    image = np.asarray(model.image, dtype=np.float64) / 2.0 ** reg["IMG_FRAC"]
+    largest = float((image * acc * inverse).max())
+    if largest > x_limit:
+        inverse *= x_limit / largest
+    frac = int(math.floor(math.log2(65535.0 / inverse.max())))
+    frac = max(0, min(frac, 63 - reg["ACC_FRAC"]))
+    values = np.floor(inverse * 2.0 ** frac + 0.5).astype(np.int64)
+    return [int(v) for v in values], frac
 
 
 def ratio_figures(session):
@@ -329,7 +348,8 @@ def build_long_random(session, desc):
     generator = ev.Generator(scanner, model.reg, rng)
     open_gates = [g for g in range(16) if (model.reg["GATE_MASK"] >> g) & 1]
     radius = desc.get("phantom_radius", 14.0)
-    record = dict(subsets=[], pacing=[], rates=rates)
+    power = float(rng.uniform(*desc.get("invsens_power", [0.5, 0.9])))
+    record = dict(subsets=[], pacing=[], rates=rates, invsens_power=power)
 
     fresh = True
     for index, count in enumerate(split_sizes(rng, desc["events"], subsets)):
@@ -362,15 +382,19 @@ def build_long_random(session, desc):
             check_link(model, link, label)
             reference.compare(model, label, image=False)
             readback(session, image=False)
-            if rng.uniform() < desc.get("resync_command_rate", 0.25):
+            last = index == subsets - 1 and number == chunks - 1
+            if rng.uniform() < desc.get("resync_command_rate", 0.25) or \
+                    (last and not link.commands):
                 session.comment("RESYNC command and a jump of the count")
                 session.wr(tm.CTRL, 0x8)
                 session.rd(tm.STATUS, 1 << 6)
                 link.seq = (link.seq + int(rng.integers(1, 256))) & 0xFF
+                link.commands += 1
                 fresh = True
 
         session.comment("%s end and update sweep" % label)
-        invsens, frac = invsens_for(session, desc.get("image_limit", 1.0))
+        invsens, frac = invsens_for(session, desc.get("image_limit", 1.0),
+                                    power)
         shift = model.reg["ACC_FRAC"] + frac
         session.wr(tm.REG["UPDATE_SHIFT"], shift)
         reference.write("UPDATE_SHIFT", shift)
@@ -398,6 +422,7 @@ def build_long_random(session, desc):
     session.summary["injected"] = dict(link.injected)
     session.summary["words_lost"] = link.lost
     session.summary["resyncs"] = link.resyncs
+    session.summary["resync_commands"] = link.commands
     session.summary["stream_words"] = link.words
     session.summary.update(ratio_figures(session))
     for name in ("EMPTY_RANGE", "RATIO_CLAMPS", "ACC_SATURATED",

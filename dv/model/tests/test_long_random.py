@@ -157,3 +157,27 @@ def test_seed_override(tmp_path):
         assert json.loads((out / "summary.json").read_text())["seed"] == seed
     assert outputs[0] == outputs[1]
     assert outputs[0] != outputs[2]
+
+
+def test_inverse_sensitivity_narrows_and_limits_the_image(tmp_path):
+    session = cs.Session(dict(DESC), str(tmp_path))
+    model = session.model
+    model.write_reg(tm.REG["IMG_FRAC"], 10)
+    model.write_reg(tm.REG["ACC_FRAC"], 20)
+    rng = np.random.default_rng(10)
+    mask = np.array(session.size.fov_mask())
+    acc = rng.uniform(0.5, 4.0, session.size.nvox) * 2 ** 20
+    model.acc = [int(a) if inside else 0 for a, inside in zip(acc, mask)]
+    model.image = [300] * session.size.nvox
+
+    def new_image(invsens, frac):
+        x = np.asarray(model.image, dtype=np.float64)
+        return x * np.asarray(model.acc, dtype=np.float64) * \
+            np.asarray(invsens) / 2.0 ** (20 + frac) / 2.0 ** 10
+
+    wide = new_image(*lr.invsens_for(session, 100.0, 0.0))[mask]
+    narrow = new_image(*lr.invsens_for(session, 100.0, 0.5))[mask]
+    assert narrow.max() / np.median(narrow) < wide.max() / np.median(wide)
+    assert abs(np.median(narrow) - 300 / 1024.0) < 0.01
+    limited = new_image(*lr.invsens_for(session, 0.25, 0.5))[mask]
+    assert limited.max() <= 0.25 * 1.001
