@@ -17,37 +17,46 @@ those of the interface specification, section 6.
 
 .. table:: Units
 
-   ================ ============== ====================================================
-   Module           Signal prefix  Job
-   ================ ============== ====================================================
-   ao_recon         (top)          recon build top, bank RAMs and port muxes
-   ao_sens          (top)          sens build top
-   ao_screen        scr\_          CRC, sequence, reject classes, markers
-   ao_setup         set\_          endpoint tables, slopes, clip, ray record
-   ao_control       ctl\_          state machine, barrier, dispatch, drain
-   ao_lane          lan\_          slots, step order, ratio offer, lane idle
-   ao_stepper       stp\_          one Joseph stepper (forward or backward)
-   ao_tof_table     tof\_          the lane's copy of the TOF table
-   ao_lane_issue    iss\_          step buffer and corner pushes
-   ao_lane_fsum     fsum\_         per-slot forward sums and read counts
-   ao_lane_inc      inc\_          increment multiply and rounding
-   ao_lane_scale    scale\_        sens build scale from mult x L
-   ao_lane_fifo     fifo\_         small flop FIFO
-   ao_arbiter       arb\_          per-lane per-bank queues, matching, request crossbar
-   ao_return        ret\_          image read return crossbar
-   ao_ratio         rat\_          expected count, floor, reciprocal, scale
-   ao_rmw           rmw\_          accumulator bank with read-modify-write
-   ao_sweep         swp\_          update sweep, clear and flush
-   ao_sweep_update  swu\_          update of one voxel
-   ao_sweep_sens    sws\_          sens output of one voxel
-   ao_hostmem       hm\_           AXI4 image and accumulator access
-   ao_regs          reg\_          AXI4-Lite registers, counters, table writes
-   ao_recip         rcp\_          table-seeded Newton reciprocal
-   ao_fnorm         fn\_           float normalization
-   ao_fmul          fm\_           float multiply
-   ao_ram_1r1w      ram\_          1R1W RAM wrapper
-   ao_reset_sync    rst\_          reset synchronizer
-   ================ ============== ====================================================
+   ================== ============== ====================================================
+   Module             Signal prefix  Job
+   ================== ============== ====================================================
+   ao_recon           (top)          recon build top, bank RAMs and port muxes
+   ao_sens            (top)          sens build top
+   ao_screen          scr\_          CRC, sequence, reject classes, markers
+   ao_setup           set\_          intake, carried fields and output FIFO of the setup
+   ao_setup_endpoint  ept\_          crystal tables and endpoint lookup
+   ao_setup_axis      dir\_          direction, dominant axis, normalization
+   ao_setup_recip     inv\_          reciprocals of the direction and K factors
+   ao_setup_clip      clp\_          slopes and field-of-view clip
+   ao_setup_length    len\_          length factor and its inverse
+   ao_setup_window    win\_          TOF window clip and step range
+   ao_setup_record    rec\_          start positions, TOF argument, ray record
+   ao_setup_carry     cb\_           circular buffer of carried fields
+   ao_setup_mul       mul\_          two-stage multiply in four pieces
+   ao_control         ctl\_          state machine, barrier, dispatch, drain
+   ao_lane            lan\_          slots, step order, ratio offer, lane idle
+   ao_stepper         stp\_          one Joseph stepper (forward or backward)
+   ao_tof_table       tof\_          the lane's copy of the TOF table
+   ao_lane_issue      iss\_          step buffer and corner pushes
+   ao_lane_fsum       fsum\_         per-slot forward sums and read counts
+   ao_lane_inc        inc\_          increment multiply and rounding
+   ao_lane_scale      scale\_        sens build scale from mult x L
+   ao_lane_fifo       fifo\_         small flop FIFO
+   ao_arbiter         arb\_          per-lane per-bank queues, matching, request crossbar
+   ao_return          ret\_          image read return crossbar
+   ao_ratio           rat\_          expected count, floor, reciprocal, scale
+   ao_rmw             rmw\_          accumulator bank with read-modify-write
+   ao_sweep           swp\_          update sweep, clear and flush
+   ao_sweep_update    swu\_          update of one voxel
+   ao_sweep_sens      sws\_          sens output of one voxel
+   ao_hostmem         hm\_           AXI4 image and accumulator access
+   ao_regs            reg\_          AXI4-Lite registers, counters, table writes
+   ao_recip           rcp\_          table-seeded Newton reciprocal
+   ao_fnorm           fn\_           float normalization
+   ao_fmul            fm\_           float multiply
+   ao_ram_1r1w        ram\_          1R1W RAM wrapper
+   ao_reset_sync      rst\_          reset synchronizer
+   ================== ============== ====================================================
 
 2 Conventions
 =============
@@ -146,6 +155,62 @@ events in flight against the free FIFO entries.
 Table write bus (from ao_regs, also to the lanes): ``reg_tbl_wr``,
 ``reg_tbl_sel`` (AO_TBL_*), ``reg_tbl_addr`` (10 bits, entry index),
 ``reg_tbl_data`` (32 bits).
+
+The setup pipeline has 38 stages, counted from the cycle after the second
+table read, and the record enters the output FIFO at the end of stage 38. It
+is split into the units below. ``ao_setup`` holds the intake and credits, the
+stage valids, the carried-field buffers and the output FIFO, and wires the
+units together.
+
+.. table:: Setup units
+
+   ================== ========== ===============================================
+   Module             Stages     Job
+   ================== ========== ===============================================
+   ao_setup_endpoint  intake, 1  ring table, two in-ring reads, endpoints A, B
+   ao_setup_axis      2 to 4     differences, dominant axis, renaming, norm() of
+                                 the direction, midpoint, TOF center
+   ao_setup_recip     5 to 18    recip() of the direction, K factors for the clip
+   ao_setup_clip      17 to 26   slopes sv, sw and the field-of-view plane range
+   ao_setup_length    20 to 25   length factor L and its inverse from the slopes
+   ao_setup_window    26 to 32   TOF window clip, step range, empty test
+   ao_setup_record    33 to 38   start positions, TOF argument and step, record
+   ================== ========== ===============================================
+
+Each unit's ports carry the stage at which they are valid as their suffix.
+Fields that are produced early and used later are not shifted down the
+pipeline. They are written once an event into a circular buffer
+(``ao_setup_carry``) at the slot of the buffer's write pointer, and that slot
+travels with the event's valid to every stage that reads the buffer. Events
+enter at most every second cycle, so a buffer written into stage W and read
+last at stage R needs (R - W + 1) / 2 entries, rounded up. The
+buffers are listed in the next table.
+
+.. table:: Setup carried-field buffers
+
+   ============= ======= ============= ======= =====================================
+   Buffer        Written Read at       Entries Fields
+   ============= ======= ============= ======= =====================================
+   early         5       16            6       norm(\|du\|), xv, xw, NV, NW
+   flips         5       21            11      direction flips of v and w
+   zeros         5       23            11      dv and dw zero
+   center        5       25            11      NU - 1, signed TOF center
+   plane         5       16, 35        17      va, wa
+   ua            5       21, 32        17      ua
+   um2           5       27, 32        17      2 ua + du
+   neg           5       32            17      du negative
+   empty         5       31            17      degenerate direction
+   tof_c         5       35            17      TOF center
+   tail          5       38            17      marker flags, mult, add, axis
+   slope         20      33, 38        10      sv, sw
+   length        26      33, 38        7       L
+   ============= ======= ============= ======= =====================================
+
+No stage holds more than one level of multiplication or one carry chain.
+Products wider than about 16 x 16 bits are formed by ``ao_setup_mul``, which
+cuts each signed operand into an unsigned low half and a signed high half,
+registers the four piece products, and adds them in the next stage. The
+low-low and high-high pieces do not overlap and are joined without an adder.
 
 4.3 Control
 -----------
@@ -304,6 +369,11 @@ configuration register (``reg_*``), the commands (``reg_run``,
 
 All three are pure pipelines without valid or enable. The caller delays its
 own valid and sideband by the stated latency.
+
+``ao_recip`` looks up a 10-bit seed in one stage, runs two Newton iterations of
+five stages each and normalizes the estimate in a final stage. Each
+iteration forms mant x est and est x (2 - check) from four piece products of
+at most 14 x 14 bits, one stage for the pieces and one for their sum.
 
 6 RAM wrapper
 =============

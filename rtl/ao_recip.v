@@ -24,18 +24,22 @@ module ao_recip (
   // Sizes
   // ===========================================================================
   // For every mantissa from 2^24 to 2^25 - 1 the estimate stays below 2^26
-  // and the correction factor below 2^27.
+  // and the correction factor below 2^27. Every product is taken in four
+  // pieces of at most 14 x 14 bits.
   localparam integer ITERATIONS = 2;
   localparam integer EST_W = 26;
   localparam integer CORR_W = 27;
   localparam integer SEED_SHIFT = 16;
-  localparam integer EST_LOW_W = 13;
-  localparam integer CORR_LOW_W = 14;
+  localparam integer MANT_LO_W = 13;
+  localparam integer MANT_HI_W = AO_MANT_W - MANT_LO_W;
+  localparam integer EST_LO_W = 13;
+  localparam integer EST_HI_W = EST_W - EST_LO_W;
+  localparam integer CORR_LO_W = 14;
+  localparam integer CORR_HI_W = CORR_W - CORR_LO_W;
   localparam integer CHECK_W = AO_MANT_W + EST_W;
   localparam integer SCALE_W = EST_W + CORR_W;
   localparam integer CHECK_SHIFT = 24;
   localparam integer SCALE_SHIFT = 26;
-  localparam [CORR_W:0] TWO = 1 << 27;
   localparam integer COUNT_W = 5;
   localparam integer EXP_BIAS_INT = -(50 + 24);
   localparam [AO_EXP_W-1:0] EXP_BIAS = EXP_BIAS_INT[AO_EXP_W-1:0];
@@ -76,51 +80,84 @@ module ao_recip (
   genvar iter;
   generate
     for (iter = 0; iter < ITERATIONS; iter = iter + 1) begin : g_newton
-      reg [AO_MANT_W-1:0] mant_s1, mant_s2, mant_s3, mant_s4, mant_s5;
-      reg [EST_W-1:0] est_s1, est_s2, est_s3;
-      reg [AO_EXP_W-1:0] exp_s1, exp_s2, exp_s3, exp_s4, exp_s5;
-      reg [AO_MANT_W+EST_LOW_W-1:0] check_low_s1;
-      reg [AO_MANT_W+EST_W-EST_LOW_W-1:0] check_high_s1;
+      reg [AO_MANT_W-1:0] mant_s1;
+      reg [AO_MANT_W-1:0] mant_s2;
+      reg [AO_MANT_W-1:0] mant_s3;
+      reg [AO_MANT_W-1:0] mant_s4;
+      reg [AO_MANT_W-1:0] mant_s5;
+      reg [EST_W-1:0] est_s1;
+      reg [EST_W-1:0] est_s2;
+      reg [EST_W-1:0] est_s3;
+      reg [AO_EXP_W-1:0] exp_s1;
+      reg [AO_EXP_W-1:0] exp_s2;
+      reg [AO_EXP_W-1:0] exp_s3;
+      reg [AO_EXP_W-1:0] exp_s4;
+      reg [AO_EXP_W-1:0] exp_s5;
+      reg [MANT_LO_W+EST_LO_W-1:0] check_ll_s1;
+      reg [MANT_LO_W+EST_HI_W-1:0] check_lh_s1;
+      reg [MANT_HI_W+EST_LO_W-1:0] check_hl_s1;
+      reg [MANT_HI_W+EST_HI_W-1:0] check_hh_s1;
       reg [CORR_W-1:0] check_s2;
       reg [CORR_W-1:0] corr_s3;
-      reg [EST_W+CORR_LOW_W-1:0] scale_low_s4;
-      reg [EST_W+CORR_W-CORR_LOW_W-1:0] scale_high_s4;
+      reg [EST_LO_W+CORR_LO_W-1:0] scale_ll_s4;
+      reg [EST_LO_W+CORR_HI_W-1:0] scale_lh_s4;
+      reg [EST_HI_W+CORR_LO_W-1:0] scale_hl_s4;
+      reg [EST_HI_W+CORR_HI_W-1:0] scale_hh_s4;
       reg [EST_W-1:0] est_s5;
 
-      // Only the quotient bits of the two sums are kept.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CHECK_W-1:0] check_sum = {{(CHECK_W - AO_MANT_W - EST_LOW_W) {1'b0}}, check_low_s1}
-                                   + {check_high_s1, {EST_LOW_W{1'b0}}};
-      wire [SCALE_W-1:0] scale_sum = {{(SCALE_W - EST_W - CORR_LOW_W) {1'b0}}, scale_low_s4}
-                                   + {scale_high_s4, {CORR_LOW_W{1'b0}}};
-      wire [CORR_W:0] corr_wide = TWO - {1'b0, check_s2};
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [MANT_LO_W-1:0] mant_lo = iter_mant[iter][MANT_LO_W-1:0];
+      wire [MANT_HI_W-1:0] mant_hi = iter_mant[iter][AO_MANT_W-1:MANT_LO_W];
+      wire [EST_LO_W-1:0] est_lo = iter_est[iter][EST_LO_W-1:0];
+      wire [EST_HI_W-1:0] est_hi = iter_est[iter][EST_W-1:EST_LO_W];
+      wire [CORR_LO_W-1:0] corr_lo = corr_s3[CORR_LO_W-1:0];
+      wire [CORR_HI_W-1:0] corr_hi = corr_s3[CORR_W-1:CORR_LO_W];
+
+      // The outer pieces do not overlap, so they are joined without an add.
+      wire [CHECK_W-1:0] check_sum = {check_hh_s1, check_ll_s1}
+          + {{(CHECK_W - MANT_LO_W - EST_HI_W - EST_LO_W) {1'b0}}, check_lh_s1, {EST_LO_W{1'b0}}}
+          + {{(CHECK_W - MANT_HI_W - EST_LO_W - MANT_LO_W) {1'b0}}, check_hl_s1, {MANT_LO_W{1'b0}}};
+      wire [SCALE_W-1:0] scale_sum = {scale_hh_s4, scale_ll_s4}
+          + {{(SCALE_W - EST_LO_W - CORR_HI_W - CORR_LO_W) {1'b0}}, scale_lh_s4, {CORR_LO_W{1'b0}}}
+          + {{(SCALE_W - EST_HI_W - CORR_LO_W - EST_LO_W) {1'b0}}, scale_hl_s4, {EST_LO_W{1'b0}}};
+
+      wire [MANT_LO_W+EST_LO_W-1:0] est_lo_wide = {{MANT_LO_W{1'b0}}, est_lo};
+      wire [MANT_LO_W+EST_HI_W-1:0] est_hi_wide = {{MANT_LO_W{1'b0}}, est_hi};
+      wire [MANT_HI_W+EST_LO_W-1:0] est_lo_high = {{MANT_HI_W{1'b0}}, est_lo};
+      wire [MANT_HI_W+EST_HI_W-1:0] est_hi_high = {{MANT_HI_W{1'b0}}, est_hi};
+      wire [EST_LO_W+CORR_LO_W-1:0] corr_lo_wide = {{EST_LO_W{1'b0}}, corr_lo};
+      wire [EST_LO_W+CORR_HI_W-1:0] corr_hi_wide = {{EST_LO_W{1'b0}}, corr_hi};
+      wire [EST_HI_W+CORR_LO_W-1:0] corr_lo_high = {{EST_HI_W{1'b0}}, corr_lo};
+      wire [EST_HI_W+CORR_HI_W-1:0] corr_hi_high = {{EST_HI_W{1'b0}}, corr_hi};
 
       always @(posedge clk) begin
-        check_low_s1  <= iter_mant[iter] * iter_est[iter][EST_LOW_W-1:0];
-        check_high_s1 <= iter_mant[iter] * iter_est[iter][EST_W-1:EST_LOW_W];
-        mant_s1       <= iter_mant[iter];
-        est_s1        <= iter_est[iter];
-        exp_s1        <= iter_exp[iter];
+        check_ll_s1 <= {{EST_LO_W{1'b0}}, mant_lo} * est_lo_wide;
+        check_lh_s1 <= {{EST_HI_W{1'b0}}, mant_lo} * est_hi_wide;
+        check_hl_s1 <= {{EST_LO_W{1'b0}}, mant_hi} * est_lo_high;
+        check_hh_s1 <= {{EST_HI_W{1'b0}}, mant_hi} * est_hi_high;
+        mant_s1     <= iter_mant[iter];
+        est_s1      <= iter_est[iter];
+        exp_s1      <= iter_exp[iter];
 
-        check_s2      <= check_sum[CHECK_SHIFT+:CORR_W];
-        mant_s2       <= mant_s1;
-        est_s2        <= est_s1;
-        exp_s2        <= exp_s1;
+        check_s2    <= check_sum[CHECK_SHIFT+:CORR_W];
+        mant_s2     <= mant_s1;
+        est_s2      <= est_s1;
+        exp_s2      <= exp_s1;
 
-        corr_s3       <= corr_wide[CORR_W-1:0];
-        mant_s3       <= mant_s2;
-        est_s3        <= est_s2;
-        exp_s3        <= exp_s2;
+        corr_s3     <= {CORR_W{1'b0}} - check_s2;
+        mant_s3     <= mant_s2;
+        est_s3      <= est_s2;
+        exp_s3      <= exp_s2;
 
-        scale_low_s4  <= est_s3 * corr_s3[CORR_LOW_W-1:0];
-        scale_high_s4 <= est_s3 * corr_s3[CORR_W-1:CORR_LOW_W];
-        mant_s4       <= mant_s3;
-        exp_s4        <= exp_s3;
+        scale_ll_s4 <= {{CORR_LO_W{1'b0}}, est_s3[EST_LO_W-1:0]} * corr_lo_wide;
+        scale_lh_s4 <= {{CORR_HI_W{1'b0}}, est_s3[EST_LO_W-1:0]} * corr_hi_wide;
+        scale_hl_s4 <= {{CORR_LO_W{1'b0}}, est_s3[EST_W-1:EST_LO_W]} * corr_lo_high;
+        scale_hh_s4 <= {{CORR_HI_W{1'b0}}, est_s3[EST_W-1:EST_LO_W]} * corr_hi_high;
+        mant_s4     <= mant_s3;
+        exp_s4      <= exp_s3;
 
-        est_s5        <= scale_sum[SCALE_SHIFT+:EST_W];
-        mant_s5       <= mant_s4;
-        exp_s5        <= exp_s4;
+        est_s5      <= scale_sum[SCALE_SHIFT+:EST_W];
+        mant_s5     <= mant_s4;
+        exp_s5      <= exp_s4;
       end
 
       assign iter_mant[iter+1] = mant_s5;
@@ -154,9 +191,7 @@ module ao_recip (
                                 - {{(AO_EXP_W - COUNT_W) {1'b0}}, est_zeros};
 
   // The lowest bit falls off the mantissa.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [EST_W-1:0] est_shifted = est_final << est_zeros;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   reg [AO_MANT_W-1:0] mant_out;
   reg signed [AO_EXP_W-1:0] exp_out;

@@ -61,10 +61,7 @@ module ao_setup #(
   input reg_tbl_wr;
   input [1:0] reg_tbl_sel;
   input [AO_INDEX_W-1:0] reg_tbl_addr;
-  // Table words hold 26 coordinate bits.
-  /* verilator lint_off UNUSEDSIGNAL */
   input [AO_AXIL_DATA_W-1:0] reg_tbl_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   input reg_tof_en;
   input [AO_TOFREG_W-1:0] reg_tof_bin;
   input [AO_TOFREG_W-1:0] reg_tof_window;
@@ -84,164 +81,114 @@ module ao_setup #(
   localparam integer DW = AO_COORD_W + 1;
   localparam integer MW = AO_MANT_W;
   localparam integer EW = AO_EXP_W;
-  localparam integer FW = AO_COORD_FRAC;
   localparam integer PW = AO_PLANE_W;
+  localparam integer SW = AO_SLOPE_W;
   localparam integer BW = 24;
-  localparam integer SHIFT_W = 64;
   localparam integer UM2_W = CW + 2;
   localparam integer TOF_C_W = TOF_BIN_W + AO_TOFREG_W;
-  localparam integer SIDE_W = 2 * AO_RING_W + TOF_BIN_W + AO_MULT_W + AO_ADD_W + 2;
-  localparam integer INRING_W = 2 * CW;
   localparam integer FIFO_DEPTH = 32;
   localparam integer FIFO_AW = 5;
   localparam integer FIFO_W = AO_REC_W + 2;
   localparam integer CREDIT_W = FIFO_AW + 1;
   localparam integer LAST = 38;
 
-  localparam [PW-1:0] NX_P = NX[PW-1:0];
-  localparam [PW-1:0] NY_P = NY[PW-1:0];
-  localparam [PW-1:0] NZ_P = NZ[PW-1:0];
-  localparam signed [BW-1:0] BOUND_LOW = -(1 <<< (BW - 2));
-  localparam signed [BW-1:0] BOUND_HIGH = (1 <<< (BW - 2));
-  localparam signed [SHIFT_W-1:0] CLIP_MIN = -(1 <<< 24);
-  localparam signed [SHIFT_W-1:0] CLIP_MAX = (1 <<< 24) - 1;
-  localparam [14:0] Q_MAX = 15'd32767;
+  // Carried fields live in circular buffers written once an event. Events
+  // are at least two cycles apart, so a buffer read last at stage R after a
+  // write into stage W needs (R - W + 1) / 2 entries, rounded up.
+  localparam integer EARLY_DEPTH = 6;
+  localparam integer MID_DEPTH = 11;
+  localparam integer LONG_DEPTH = 17;
+  localparam integer SLOPE_DEPTH = 10;
+  localparam integer LENGTH_DEPTH = 7;
+  localparam integer EARLY_SLOT_W = 3;
+  localparam integer MID_SLOT_W = 4;
+  localparam integer LONG_SLOT_W = 5;
+  localparam integer SLOPE_SLOT_W = 4;
+  localparam integer LENGTH_SLOT_W = 3;
+
+  localparam integer EARLY_W = MW + EW + 2 * (DW + 1) + 2 * PW;
+  localparam integer PLANE_W = 2 * CW;
+  localparam integer TAIL_W = 2 + AO_MULT_W + AO_ADD_W + 2;
+  localparam integer CENTER_W = PW + TOF_C_W + 1;
 
   wire tof_on = (SENS == 0) && reg_tof_en;
 
   // ===========================================================================
-  // Helpers
+  // Intake and credits
   // ===========================================================================
-  // mulfix shift: left for amount >= 0, floor right otherwise. The callers'
-  // amounts never exceed 2 on the left (a K of at most 2^26, a slope below
-  // one), so three amount bits keep the shift exact.
-  function automatic signed [SHIFT_W-1:0] scale_shift;
-    input signed [SHIFT_W-1:0] value;
-    input signed [EW-1:0] amount;
-    reg [EW-1:0] right;
-    begin
-      right = -amount;
-      if (!amount[EW-1]) begin
-        scale_shift = value <<< amount[2:0];
-      end else if (right > 10'd63) begin
-        scale_shift = value >>> 63;
-      end else begin
-        scale_shift = value >>> right[5:0];
-      end
-    end
-  endfunction
-
-  function automatic signed [BW-1:0] bound_max;
-    input signed [BW-1:0] first;
-    input signed [BW-1:0] second;
-    begin
-      bound_max = (first > second) ? first : second;
-    end
-  endfunction
-
-  function automatic signed [BW-1:0] bound_min;
-    input signed [BW-1:0] first;
-    input signed [BW-1:0] second;
-    begin
-      bound_min = (first < second) ? first : second;
-    end
-  endfunction
-
-  // ===========================================================================
-  // Crystal tables
-  // ===========================================================================
-  reg [CW-1:0] ring_z[0:AO_RINGS_MAX-1];
-
-  always @(posedge clk) begin
-    if (reg_tbl_wr && (reg_tbl_sel == AO_TBL_RING)) begin
-      ring_z[reg_tbl_addr[AO_RING_W-1:0]] <= reg_tbl_data[CW-1:0];
-    end
-  end
-
-  wire inring_wr = reg_tbl_wr && ((reg_tbl_sel == AO_TBL_INRING_X) || (reg_tbl_sel == AO_TBL_INRING_Y));
-  wire [INRING_W-1:0] inring_wr_mask = (reg_tbl_sel == AO_TBL_INRING_X) ? {{CW{1'b0}}, {CW{1'b1}}}
-                                                                        : {{CW{1'b1}}, {CW{1'b0}}};
-  wire inring_rd_en;
-  wire [AO_INDEX_W-1:0] inring_rd_addr;
-  wire [INRING_W-1:0] inring_rd_data;
-
-  ao_ram_1r1w #(
-      .WIDTH  (INRING_W),
-      .DEPTH  (AO_CRYSTALS_MAX),
-      .LATENCY(RAM_LATENCY)
-  ) u_inring (
-      .clk        (clk),
-      .ram_rd_en  (inring_rd_en),
-      .ram_rd_addr(inring_rd_addr),
-      .ram_rd_data(inring_rd_data),
-      .ram_wr_en  (inring_wr),
-      .ram_wr_addr(reg_tbl_addr),
-      .ram_wr_data({2{reg_tbl_data[CW-1:0]}}),
-      .ram_wr_mask(inring_wr_mask)
-  );
-
-  // ===========================================================================
-  // Intake, two table reads an event
-  // ===========================================================================
+  // Every event taken holds an output FIFO entry until it is popped or
+  // dropped, so the pipeline never needs to stall.
   reg ready_q;
-  reg second_q;
   reg [CREDIT_W-1:0] credit_q;
-  reg [SIDE_W-1:0] intake_side;
-  reg [AO_INDEX_W-1:0] intake_index_b;
-  reg [RAM_LATENCY:1] front_valid_q;
-  reg [SIDE_W-1:0] front_side[1:RAM_LATENCY];
-  reg [INRING_W-1:0] endpoint_a;
 
   wire take = scr_valid && ready_q;
-  wire [RAM_LATENCY:0] front_valid = {front_valid_q, second_q};
   wire fifo_pop;
   wire drop;
-
-  assign inring_rd_en   = take || second_q;
-  assign inring_rd_addr = second_q ? intake_index_b : scr_index_a;
-
-  always @(posedge clk) begin
-    if (take) begin
-      intake_side <= {
-        scr_marker, scr_marker_bad, scr_ring_a, scr_ring_b, scr_tof, scr_mult, scr_add
-      };
-      intake_index_b <= scr_index_b;
-    end
-  end
-
-  always @(posedge clk) begin : front_shift
-    integer stage;
-    front_side[1] <= intake_side;
-    for (stage = 2; stage <= RAM_LATENCY; stage = stage + 1) begin
-      front_side[stage] <= front_side[stage-1];
-    end
-    if (front_valid[RAM_LATENCY-1]) begin
-      endpoint_a <= inring_rd_data;
-    end
-  end
-
-  // Credits: every event taken holds an output FIFO entry until it is popped
-  // or dropped, so the pipeline never needs to stall.
   wire [CREDIT_W-1:0] credit_next = credit_q + {{(CREDIT_W - 1) {1'b0}}, take}
                                   - {{(CREDIT_W - 1) {1'b0}}, fifo_pop}
                                   - {{(CREDIT_W - 1) {1'b0}}, drop};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q       <= 1'b0;
-      second_q      <= 1'b0;
-      credit_q      <= {CREDIT_W{1'b0}};
-      front_valid_q <= {RAM_LATENCY{1'b0}};
+      ready_q  <= 1'b0;
+      credit_q <= {CREDIT_W{1'b0}};
     end else begin
-      ready_q       <= !take && (credit_next < FIFO_DEPTH[CREDIT_W-1:0]);
-      second_q      <= take;
-      credit_q      <= credit_next;
-      front_valid_q <= front_valid[RAM_LATENCY-1:0];
+      ready_q  <= !take && (credit_next < FIFO_DEPTH[CREDIT_W-1:0]);
+      credit_q <= credit_next;
     end
   end
 
   assign set_ready = ready_q;
   assign set_busy  = (credit_q != {CREDIT_W{1'b0}});
+
+  // ===========================================================================
+  // Endpoint lookup, stage 1
+  // ===========================================================================
+  wire ept_valid;
+  wire [CW-1:0] xa_s1;
+  wire [CW-1:0] ya_s1;
+  wire [CW-1:0] za_s1;
+  wire [CW-1:0] xb_s1;
+  wire [CW-1:0] yb_s1;
+  wire [CW-1:0] zb_s1;
+  wire marker_s1;
+  wire marker_bad_s1;
+  wire [TOF_BIN_W-1:0] tof_s1;
+  wire [AO_MULT_W-1:0] mult_s1;
+  wire [AO_ADD_W-1:0] add_s1;
+
+  ao_setup_endpoint #(
+      .RAM_LATENCY(RAM_LATENCY)
+  ) u_endpoint (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ept_take         (take),
+      .scr_marker       (scr_marker),
+      .scr_marker_bad   (scr_marker_bad),
+      .scr_ring_a       (scr_ring_a),
+      .scr_index_a      (scr_index_a),
+      .scr_ring_b       (scr_ring_b),
+      .scr_index_b      (scr_index_b),
+      .scr_tof          (scr_tof),
+      .scr_mult         (scr_mult),
+      .scr_add          (scr_add),
+      .reg_tbl_wr       (reg_tbl_wr),
+      .reg_tbl_sel      (reg_tbl_sel),
+      .reg_tbl_addr     (reg_tbl_addr),
+      .reg_tbl_coord    (reg_tbl_data[CW-1:0]),
+      .ept_valid        (ept_valid),
+      .ept_xa_s1        (xa_s1),
+      .ept_ya_s1        (ya_s1),
+      .ept_za_s1        (za_s1),
+      .ept_xb_s1        (xb_s1),
+      .ept_yb_s1        (yb_s1),
+      .ept_zb_s1        (zb_s1),
+      .ept_marker_s1    (marker_s1),
+      .ept_marker_bad_s1(marker_bad_s1),
+      .ept_tof_s1       (tof_s1),
+      .ept_mult_s1      (mult_s1),
+      .ept_add_s1       (add_s1)
+  );
 
   // ===========================================================================
   // Stage valids
@@ -252,761 +199,532 @@ module ao_setup #(
     if (!rst_n) begin
       valid_s <= {LAST{1'b0}};
     end else begin
-      valid_s <= {valid_s[LAST-1:1], front_valid[RAM_LATENCY]};
+      valid_s <= {valid_s[LAST-1:1], ept_valid};
     end
   end
 
   // ===========================================================================
-  // Stage 1: endpoints
+  // Direction and dominant axis, stages 2 to 4
   // ===========================================================================
-  // The datapath below extends signed operands to the width of each sum and
-  // keeps only the bits it needs of every product, both on purpose.
-  /* verilator lint_off WIDTHEXPAND */
-  /* verilator lint_off WIDTHTRUNC */
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SIDE_W-1:0] side_in = front_side[RAM_LATENCY];
-  wire [AO_RING_W-1:0] side_ring_a = side_in[TOF_BIN_W+AO_MULT_W+AO_ADD_W+AO_RING_W+:AO_RING_W];
-  wire [AO_RING_W-1:0] side_ring_b = side_in[TOF_BIN_W+AO_MULT_W+AO_ADD_W+:AO_RING_W];
+  wire [MW-1:0] du_mant_s4;
+  wire [EW-1:0] du_exp_s4;
+  wire [MW-1:0] dv_mant_s4;
+  wire [EW-1:0] dv_exp_s4;
+  wire [MW-1:0] dw_mant_s4;
+  wire [EW-1:0] dw_exp_s4;
+  wire dv_zero_s4;
+  wire dw_zero_s4;
+  wire degenerate_s4;
+  wire [1:0] axis_s4;
+  wire neg_s4;
+  wire flip_v_s4;
+  wire flip_w_s4;
+  wire [CW-1:0] ua_s4;
+  wire [CW-1:0] va_s4;
+  wire [CW-1:0] wa_s4;
+  wire [UM2_W-1:0] um2_s4;
+  wire [DW:0] xv_s4;
+  wire [DW:0] xw_s4;
+  wire [PW-1:0] nu_last_s4;
+  wire [PW-1:0] nv_s4;
+  wire [PW-1:0] nw_s4;
+  wire [TOF_C_W-1:0] tof_c_s4;
+  wire [TOF_C_W:0] tof_cn_s4;
 
-  reg signed [CW-1:0] xa_s1, ya_s1, za_s1, xb_s1, yb_s1, zb_s1;
-  reg [SIDE_W-1:0] side_s1;
+  ao_setup_axis #(
+      .NX(NX),
+      .NY(NY),
+      .NZ(NZ)
+  ) u_axis (
+      .clk              (clk),
+      .dir_xa_s1        (xa_s1),
+      .dir_ya_s1        (ya_s1),
+      .dir_za_s1        (za_s1),
+      .dir_xb_s1        (xb_s1),
+      .dir_yb_s1        (yb_s1),
+      .dir_zb_s1        (zb_s1),
+      .dir_tof_s1       (tof_s1),
+      .reg_tof_bin      (reg_tof_bin),
+      .dir_du_mant_s4   (du_mant_s4),
+      .dir_du_exp_s4    (du_exp_s4),
+      .dir_dv_mant_s4   (dv_mant_s4),
+      .dir_dv_exp_s4    (dv_exp_s4),
+      .dir_dw_mant_s4   (dw_mant_s4),
+      .dir_dw_exp_s4    (dw_exp_s4),
+      .dir_dv_zero_s4   (dv_zero_s4),
+      .dir_dw_zero_s4   (dw_zero_s4),
+      .dir_degenerate_s4(degenerate_s4),
+      .dir_axis_s4      (axis_s4),
+      .dir_neg_s4       (neg_s4),
+      .dir_flip_v_s4    (flip_v_s4),
+      .dir_flip_w_s4    (flip_w_s4),
+      .dir_ua_s4        (ua_s4),
+      .dir_va_s4        (va_s4),
+      .dir_wa_s4        (wa_s4),
+      .dir_um2_s4       (um2_s4),
+      .dir_xv_s4        (xv_s4),
+      .dir_xw_s4        (xw_s4),
+      .dir_nu_last_s4   (nu_last_s4),
+      .dir_nv_s4        (nv_s4),
+      .dir_nw_s4        (nw_s4),
+      .dir_tof_c_s4     (tof_c_s4),
+      .dir_tof_cn_s4    (tof_cn_s4)
+  );
+
+  // Event fields beside the direction
+  reg marker_s2;
+  reg marker_s3;
+  reg marker_s4;
+  reg marker_bad_s2;
+  reg marker_bad_s3;
+  reg marker_bad_s4;
+  reg [AO_MULT_W-1:0] mult_s2;
+  reg [AO_MULT_W-1:0] mult_s3;
+  reg [AO_MULT_W-1:0] mult_s4;
+  reg [AO_ADD_W-1:0] add_s2;
+  reg [AO_ADD_W-1:0] add_s3;
+  reg [AO_ADD_W-1:0] add_s4;
 
   always @(posedge clk) begin
-    xa_s1   <= endpoint_a[CW-1:0];
-    ya_s1   <= endpoint_a[INRING_W-1:CW];
-    za_s1   <= ring_z[side_ring_a];
-    xb_s1   <= inring_rd_data[CW-1:0];
-    yb_s1   <= inring_rd_data[INRING_W-1:CW];
-    zb_s1   <= ring_z[side_ring_b];
-    side_s1 <= side_in;
+    marker_s2     <= marker_s1;
+    marker_s3     <= marker_s2;
+    marker_s4     <= marker_s3;
+    marker_bad_s2 <= marker_bad_s1;
+    marker_bad_s3 <= marker_bad_s2;
+    marker_bad_s4 <= marker_bad_s3;
+    mult_s2       <= mult_s1;
+    mult_s3       <= mult_s2;
+    mult_s4       <= mult_s3;
+    add_s2        <= add_s1;
+    add_s3        <= add_s2;
+    add_s4        <= add_s3;
   end
 
-  // ===========================================================================
-  // Stage 2: differences
-  // ===========================================================================
-  reg signed [DW-1:0] dx_s2, dy_s2, dz_s2;
-  reg [DW-1:0] adx_s2, ady_s2, adz_s2;
-  reg signed [CW-1:0] xa_s2, ya_s2, za_s2;
-  reg [SIDE_W-1:0] side_s2;
-
-  wire signed [DW-1:0] dx_fwd = xb_s1 - xa_s1;
-  wire signed [DW-1:0] dy_fwd = yb_s1 - ya_s1;
-  wire signed [DW-1:0] dz_fwd = zb_s1 - za_s1;
-  wire signed [DW-1:0] dx_rev = xa_s1 - xb_s1;
-  wire signed [DW-1:0] dy_rev = ya_s1 - yb_s1;
-  wire signed [DW-1:0] dz_rev = za_s1 - zb_s1;
-
-  always @(posedge clk) begin
-    dx_s2   <= dx_fwd;
-    dy_s2   <= dy_fwd;
-    dz_s2   <= dz_fwd;
-    adx_s2  <= dx_fwd[DW-1] ? dx_rev : dx_fwd;
-    ady_s2  <= dy_fwd[DW-1] ? dy_rev : dy_fwd;
-    adz_s2  <= dz_fwd[DW-1] ? dz_rev : dz_fwd;
-    xa_s2   <= xa_s1;
-    ya_s2   <= ya_s1;
-    za_s2   <= za_s1;
-    side_s2 <= side_s1;
-  end
+  wire early_empty_s4 = !marker_s4 && degenerate_s4;
 
   // ===========================================================================
-  // Stage 3: dominant axis and renaming
+  // Carry slots
   // ===========================================================================
-  wire x_dominant = (adx_s2 >= ady_s2) && (adx_s2 >= adz_s2);
-  wire y_dominant = !x_dominant && (ady_s2 >= adz_s2);
+  // Each slot travels with its event from the write stage to the last read.
+  reg [EARLY_SLOT_W-1:0] early_ptr;
+  reg [MID_SLOT_W-1:0] mid_ptr;
+  reg [LONG_SLOT_W-1:0] long_ptr;
+  reg [SLOPE_SLOT_W-1:0] slope_ptr;
+  reg [LENGTH_SLOT_W-1:0] length_ptr;
+  reg [EARLY_SLOT_W-1:0] early_slot[5:16];
+  reg [MID_SLOT_W-1:0] mid_slot[5:25];
+  reg [LONG_SLOT_W-1:0] long_slot[5:LAST];
+  reg [SLOPE_SLOT_W-1:0] slope_slot[20:LAST];
+  reg [LENGTH_SLOT_W-1:0] length_slot[26:LAST];
 
-  reg [1:0] axis_s3;
-  reg signed [DW-1:0] du_s3, dv_s3, dw_s3;
-  reg [DW-1:0] adu_s3, adv_s3, adw_s3;
-  reg signed [CW-1:0] ua_s3, va_s3, wa_s3;
-  reg [PW-1:0] nu_s3, nv_s3, nw_s3;
-  reg [SIDE_W-1:0] side_s3;
+  wire carry_write = valid_s[4];
+  wire slope_write = valid_s[19];
+  wire length_write = valid_s[25];
 
-  always @(posedge clk) begin
-    if (x_dominant) begin
-      axis_s3 <= AO_AXIS_X;
-      du_s3   <= dx_s2;
-      dv_s3   <= dy_s2;
-      dw_s3   <= dz_s2;
-      adu_s3  <= adx_s2;
-      adv_s3  <= ady_s2;
-      adw_s3  <= adz_s2;
-      ua_s3   <= xa_s2;
-      va_s3   <= ya_s2;
-      wa_s3   <= za_s2;
-      nu_s3   <= NX_P;
-      nv_s3   <= NY_P;
-      nw_s3   <= NZ_P;
-    end else if (y_dominant) begin
-      axis_s3 <= AO_AXIS_Y;
-      du_s3   <= dy_s2;
-      dv_s3   <= dx_s2;
-      dw_s3   <= dz_s2;
-      adu_s3  <= ady_s2;
-      adv_s3  <= adx_s2;
-      adw_s3  <= adz_s2;
-      ua_s3   <= ya_s2;
-      va_s3   <= xa_s2;
-      wa_s3   <= za_s2;
-      nu_s3   <= NY_P;
-      nv_s3   <= NX_P;
-      nw_s3   <= NZ_P;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_ptr  <= {EARLY_SLOT_W{1'b0}};
+      mid_ptr    <= {MID_SLOT_W{1'b0}};
+      long_ptr   <= {LONG_SLOT_W{1'b0}};
+      slope_ptr  <= {SLOPE_SLOT_W{1'b0}};
+      length_ptr <= {LENGTH_SLOT_W{1'b0}};
     end else begin
-      axis_s3 <= AO_AXIS_Z;
-      du_s3   <= dz_s2;
-      dv_s3   <= dx_s2;
-      dw_s3   <= dy_s2;
-      adu_s3  <= adz_s2;
-      adv_s3  <= adx_s2;
-      adw_s3  <= ady_s2;
-      ua_s3   <= za_s2;
-      va_s3   <= xa_s2;
-      wa_s3   <= ya_s2;
-      nu_s3   <= NZ_P;
-      nv_s3   <= NX_P;
-      nw_s3   <= NY_P;
+      if (carry_write) begin
+        early_ptr <= (early_ptr == EARLY_DEPTH[EARLY_SLOT_W-1:0] - 1'b1) ? {EARLY_SLOT_W{1'b0}}
+                                                                          : early_ptr + 1'b1;
+        mid_ptr   <= (mid_ptr == MID_DEPTH[MID_SLOT_W-1:0] - 1'b1) ? {MID_SLOT_W{1'b0}}
+                                                                    : mid_ptr + 1'b1;
+        long_ptr  <= (long_ptr == LONG_DEPTH[LONG_SLOT_W-1:0] - 1'b1) ? {LONG_SLOT_W{1'b0}}
+                                                                       : long_ptr + 1'b1;
+      end
+      if (slope_write) begin
+        slope_ptr <= (slope_ptr == SLOPE_DEPTH[SLOPE_SLOT_W-1:0] - 1'b1) ? {SLOPE_SLOT_W{1'b0}}
+                                                                          : slope_ptr + 1'b1;
+      end
+      if (length_write) begin
+        length_ptr <= (length_ptr == LENGTH_DEPTH[LENGTH_SLOT_W-1:0] - 1'b1)
+                    ? {LENGTH_SLOT_W{1'b0}} : length_ptr + 1'b1;
+      end
     end
-    side_s3 <= side_s2;
   end
 
-  // ===========================================================================
-  // Stage 4: normalization, midpoint, TOF center
-  // ===========================================================================
-  wire [MW-1:0] du_mant_s4, dv_mant_s4, dw_mant_s4;
-  wire signed [EW-1:0] du_exp_s4, dv_exp_s4, dw_exp_s4;
-  wire du_zero_s4, dv_zero_s4, dw_zero_s4;
-
-  ao_fnorm #(
-      .IN_W(DW)
-  ) u_norm_u (
-      .clk     (clk),
-      .fn_value(adu_s3),
-      .fn_mant (du_mant_s4),
-      .fn_exp  (du_exp_s4),
-      .fn_zero (du_zero_s4)
-  );
-
-  ao_fnorm #(
-      .IN_W(DW)
-  ) u_norm_v (
-      .clk     (clk),
-      .fn_value(adv_s3),
-      .fn_mant (dv_mant_s4),
-      .fn_exp  (dv_exp_s4),
-      .fn_zero (dv_zero_s4)
-  );
-
-  ao_fnorm #(
-      .IN_W(DW)
-  ) u_norm_w (
-      .clk     (clk),
-      .fn_value(adw_s3),
-      .fn_mant (dw_mant_s4),
-      .fn_exp  (dw_exp_s4),
-      .fn_zero (dw_zero_s4)
-  );
-
-  wire neg_s3 = du_s3[DW-1];
-  wire signed [TOF_BIN_W-1:0] tof_s3 = side_s3[AO_MULT_W+AO_ADD_W+:TOF_BIN_W];
-  wire signed [CW+FW:0] v_far_s3 = $signed({1'b0, nv_s3, {FW{1'b0}}});
-  wire signed [CW+FW:0] w_far_s3 = $signed({1'b0, nw_s3, {FW{1'b0}}});
-  wire signed [CW+FW:0] near_edge = -(1 <<< FW);
-
-  reg [1:0] axis_s4;
-  reg neg_s4, flip_v_s4, flip_w_s4, v_out_s4, w_out_s4;
-  reg signed [CW-1:0] ua_s4, va_s4, wa_s4;
-  reg signed [UM2_W-1:0] um2_s4;
-  reg signed [DW:0] xv_s4, xw_s4;
-  reg [PW-1:0] nu_s4, nv_s4, nw_s4;
-  reg signed [TOF_C_W-1:0] tof_c_s4;
-  reg [SIDE_W-1:0] side_s4;
-
-  always @(posedge clk) begin
-    axis_s4   <= axis_s3;
-    neg_s4    <= neg_s3;
-    flip_v_s4 <= neg_s3 ^ dv_s3[DW-1];
-    flip_w_s4 <= neg_s3 ^ dw_s3[DW-1];
-    v_out_s4  <= (va_s3 <= near_edge) || (va_s3 >= v_far_s3);
-    w_out_s4  <= (wa_s3 <= near_edge) || (wa_s3 >= w_far_s3);
-    ua_s4     <= ua_s3;
-    va_s4     <= va_s3;
-    wa_s4     <= wa_s3;
-    um2_s4    <= (ua_s3 <<< 1) + du_s3;
-    xv_s4     <= neg_s3 ? -dv_s3 : dv_s3;
-    xw_s4     <= neg_s3 ? -dw_s3 : dw_s3;
-    nu_s4     <= nu_s3;
-    nv_s4     <= nv_s3;
-    nw_s4     <= nw_s3;
-    tof_c_s4  <= tof_s3 * $signed({1'b0, reg_tof_bin});
-    side_s4   <= side_s3;
-  end
-
-  // ===========================================================================
-  // Stage 5: carried fields
-  // ===========================================================================
-  // Three delay lines carry fields to where they are used, split by
-  // lifetime to save flops: early to stage 16, middle to 26, long to the end.
-  localparam integer EARLY_W = MW + EW + 2 * (DW + 1);
-  localparam integer MID_W = TOF_C_W + 1 + 2 * PW + 4;
-  localparam integer LONG_W = SIDE_W - 2 * AO_RING_W - TOF_BIN_W + 2 + 1 + 3 * CW + UM2_W + PW
-                            + TOF_C_W + 1;
-
-  reg [EARLY_W-1:0] early_q[5:16];
-  reg [MID_W-1:0] mid_q[5:26];
-  reg [LONG_W-1:0] long_q[5:LAST];
-
-  wire [AO_MULT_W-1:0] mult_s4 = side_s4[AO_ADD_W+:AO_MULT_W];
-  wire [AO_ADD_W-1:0] add_s4 = side_s4[AO_ADD_W-1:0];
-  wire marker_s4 = side_s4[SIDE_W-1];
-  wire marker_bad_s4 = side_s4[SIDE_W-2];
-  wire early_empty_s4 = !marker_s4 && (du_zero_s4 || (dv_zero_s4 && v_out_s4)
-                                       || (dw_zero_s4 && w_out_s4));
-  wire signed [TOF_C_W:0] tof_cn_s4 = neg_s4 ? -tof_c_s4 : tof_c_s4;
-
-  always @(posedge clk) begin : carry_shift
+  always @(posedge clk) begin : slot_shift
     integer stage;
-    early_q[5] <= {du_mant_s4, du_exp_s4, xv_s4, xw_s4};
-    mid_q[5] <= {tof_cn_s4, nv_s4, nw_s4, flip_v_s4, flip_w_s4, dv_zero_s4, dw_zero_s4};
-    long_q[5] <= {
-      marker_s4,
-      marker_bad_s4,
-      mult_s4,
-      add_s4,
-      axis_s4,
-      neg_s4,
-      ua_s4,
-      va_s4,
-      wa_s4,
-      um2_s4,
-      nu_s4 - 1'b1,
-      tof_c_s4,
-      early_empty_s4
-    };
-    for (stage = 6; stage <= 16; stage = stage + 1) early_q[stage] <= early_q[stage-1];
-    for (stage = 6; stage <= 26; stage = stage + 1) mid_q[stage] <= mid_q[stage-1];
-    for (stage = 6; stage <= LAST; stage = stage + 1) long_q[stage] <= long_q[stage-1];
+    early_slot[5]   <= early_ptr;
+    mid_slot[5]     <= mid_ptr;
+    long_slot[5]    <= long_ptr;
+    slope_slot[20]  <= slope_ptr;
+    length_slot[26] <= length_ptr;
+    for (stage = 6; stage <= 16; stage = stage + 1) early_slot[stage] <= early_slot[stage-1];
+    for (stage = 6; stage <= 25; stage = stage + 1) mid_slot[stage] <= mid_slot[stage-1];
+    for (stage = 6; stage <= LAST; stage = stage + 1) long_slot[stage] <= long_slot[stage-1];
+    for (stage = 21; stage <= LAST; stage = stage + 1) slope_slot[stage] <= slope_slot[stage-1];
+    for (stage = 27; stage <= LAST; stage = stage + 1) length_slot[stage] <= length_slot[stage-1];
   end
 
-  // Field positions, from the top of each line
-  localparam integer E_XW = 0;
-  localparam integer E_XV = DW + 1;
-  localparam integer E_EXP = 2 * (DW + 1);
-  localparam integer E_MANT = E_EXP + EW;
-  localparam integer M_ZERO_W = 0;
-  localparam integer M_ZERO_V = 1;
-  localparam integer M_FLIP_W = 2;
-  localparam integer M_FLIP_V = 3;
-  localparam integer M_NW = 4;
-  localparam integer M_NV = M_NW + PW;
-  localparam integer M_CN = M_NV + PW;
-  localparam integer L_EMPTY = 0;
-  localparam integer L_C = 1;
-  localparam integer L_NU = L_C + TOF_C_W;
-  localparam integer L_UM2 = L_NU + PW;
-  localparam integer L_WA = L_UM2 + UM2_W;
-  localparam integer L_VA = L_WA + CW;
-  localparam integer L_UA = L_VA + CW;
-  localparam integer L_NEG = L_UA + CW;
-  localparam integer L_AXIS = L_NEG + 1;
-  localparam integer L_ADD = L_AXIS + 2;
-  localparam integer L_MULT = L_ADD + AO_ADD_W;
-  localparam integer L_BAD = L_MULT + AO_MULT_W;
-  localparam integer L_MARKER = L_BAD + 1;
-
   // ===========================================================================
-  // Stages 5 to 16: reciprocals of |du|, |dv|, |dw|
+  // Carried fields
   // ===========================================================================
-  wire [MW-1:0] rdu_mant_s16, rdv_mant_s16, rdw_mant_s16;
-  wire signed [EW-1:0] rdu_exp_s16, rdv_exp_s16, rdw_exp_s16;
+  // Read at stage 16
+  wire [EARLY_W-1:0] early_s16;
 
-  ao_recip u_recip_u (
-      .clk        (clk),
-      .rcp_in_mant(du_mant_s4),
-      .rcp_in_exp (du_exp_s4),
-      .rcp_mant   (rdu_mant_s16),
-      .rcp_exp    (rdu_exp_s16)
+  ao_setup_carry #(
+      .WIDTH(EARLY_W),
+      .DEPTH(EARLY_DEPTH),
+      .READS(1)
+  ) u_carry_early (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(early_ptr),
+      .cb_wr_data({du_mant_s4, du_exp_s4, xv_s4, xw_s4, nv_s4, nw_s4}),
+      .cb_rd_slot(early_slot[16]),
+      .cb_rd_data(early_s16)
   );
 
-  ao_recip u_recip_v (
-      .clk        (clk),
-      .rcp_in_mant(dv_mant_s4),
-      .rcp_in_exp (dv_exp_s4),
-      .rcp_mant   (rdv_mant_s16),
-      .rcp_exp    (rdv_exp_s16)
+  wire [MW-1:0] du_mant_s16 = early_s16[EARLY_W-1-:MW];
+  wire [EW-1:0] du_exp_s16 = early_s16[EARLY_W-MW-1-:EW];
+  wire [DW:0] xv_s16 = early_s16[2*PW+2*(DW+1)-1-:DW+1];
+  wire [DW:0] xw_s16 = early_s16[2*PW+DW:2*PW];
+  wire [PW-1:0] nv_s16 = early_s16[2*PW-1:PW];
+  wire [PW-1:0] nw_s16 = early_s16[PW-1:0];
+
+  // Read at stages 21, 23 and 25
+  wire [1:0] flips_s21;
+  wire [1:0] zeros_s23;
+  wire [CENTER_W-1:0] center_s25;
+
+  ao_setup_carry #(
+      .WIDTH(2),
+      .DEPTH(MID_DEPTH),
+      .READS(1)
+  ) u_carry_flips (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(mid_ptr),
+      .cb_wr_data({flip_v_s4, flip_w_s4}),
+      .cb_rd_slot(mid_slot[21]),
+      .cb_rd_data(flips_s21)
   );
 
-  ao_recip u_recip_w (
-      .clk        (clk),
-      .rcp_in_mant(dw_mant_s4),
-      .rcp_in_exp (dw_exp_s4),
-      .rcp_mant   (rdw_mant_s16),
-      .rcp_exp    (rdw_exp_s16)
+  ao_setup_carry #(
+      .WIDTH(2),
+      .DEPTH(MID_DEPTH),
+      .READS(1)
+  ) u_carry_zeros (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(mid_ptr),
+      .cb_wr_data({dv_zero_s4, dw_zero_s4}),
+      .cb_rd_slot(mid_slot[23]),
+      .cb_rd_data(zeros_s23)
+  );
+
+  ao_setup_carry #(
+      .WIDTH(CENTER_W),
+      .DEPTH(MID_DEPTH),
+      .READS(1)
+  ) u_carry_center (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(mid_ptr),
+      .cb_wr_data({nu_last_s4, tof_cn_s4}),
+      .cb_rd_slot(mid_slot[25]),
+      .cb_rd_data(center_s25)
+  );
+
+  wire [PW-1:0] nu_last_s25 = center_s25[CENTER_W-1-:PW];
+  wire [TOF_C_W:0] tof_cn_s25 = center_s25[TOF_C_W:0];
+
+  // Read from stage 16 to the end
+  wire [2*PLANE_W-1:0] plane_reads;
+  wire [2*CW-1:0] ua_reads;
+  wire [2*UM2_W-1:0] um2_reads;
+  wire neg_s32;
+  wire early_empty_s31;
+  wire [TOF_C_W-1:0] tof_c_s35;
+  wire [TAIL_W-1:0] tail_s38;
+
+  ao_setup_carry #(
+      .WIDTH(PLANE_W),
+      .DEPTH(LONG_DEPTH),
+      .READS(2)
+  ) u_carry_plane (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(long_ptr),
+      .cb_wr_data({va_s4, wa_s4}),
+      .cb_rd_slot({long_slot[35], long_slot[16]}),
+      .cb_rd_data(plane_reads)
+  );
+
+  ao_setup_carry #(
+      .WIDTH(CW),
+      .DEPTH(LONG_DEPTH),
+      .READS(2)
+  ) u_carry_ua (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(long_ptr),
+      .cb_wr_data(ua_s4),
+      .cb_rd_slot({long_slot[32], long_slot[21]}),
+      .cb_rd_data(ua_reads)
+  );
+
+  ao_setup_carry #(
+      .WIDTH(UM2_W),
+      .DEPTH(LONG_DEPTH),
+      .READS(2)
+  ) u_carry_um2 (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(long_ptr),
+      .cb_wr_data(um2_s4),
+      .cb_rd_slot({long_slot[32], long_slot[27]}),
+      .cb_rd_data(um2_reads)
+  );
+
+  ao_setup_carry #(
+      .WIDTH(1),
+      .DEPTH(LONG_DEPTH),
+      .READS(1)
+  ) u_carry_neg (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(long_ptr),
+      .cb_wr_data(neg_s4),
+      .cb_rd_slot(long_slot[32]),
+      .cb_rd_data(neg_s32)
+  );
+
+  ao_setup_carry #(
+      .WIDTH(1),
+      .DEPTH(LONG_DEPTH),
+      .READS(1)
+  ) u_carry_empty (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(long_ptr),
+      .cb_wr_data(early_empty_s4),
+      .cb_rd_slot(long_slot[31]),
+      .cb_rd_data(early_empty_s31)
+  );
+
+  ao_setup_carry #(
+      .WIDTH(TOF_C_W),
+      .DEPTH(LONG_DEPTH),
+      .READS(1)
+  ) u_carry_tof_c (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(long_ptr),
+      .cb_wr_data(tof_c_s4),
+      .cb_rd_slot(long_slot[35]),
+      .cb_rd_data(tof_c_s35)
+  );
+
+  ao_setup_carry #(
+      .WIDTH(TAIL_W),
+      .DEPTH(LONG_DEPTH),
+      .READS(1)
+  ) u_carry_tail (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(long_ptr),
+      .cb_wr_data({marker_s4, marker_bad_s4, mult_s4, add_s4, axis_s4}),
+      .cb_rd_slot(long_slot[LAST]),
+      .cb_rd_data(tail_s38)
+  );
+
+  wire [CW-1:0] va_s16 = plane_reads[PLANE_W-1:CW];
+  wire [CW-1:0] wa_s16 = plane_reads[CW-1:0];
+  wire [CW-1:0] va_s35 = plane_reads[2*PLANE_W-1-:CW];
+  wire [CW-1:0] wa_s35 = plane_reads[PLANE_W+CW-1:PLANE_W];
+  wire [CW-1:0] ua_s21 = ua_reads[CW-1:0];
+  wire [CW-1:0] ua_s32 = ua_reads[2*CW-1:CW];
+  wire [UM2_W-1:0] um2_s27 = um2_reads[UM2_W-1:0];
+  wire [UM2_W-1:0] um2_s32 = um2_reads[2*UM2_W-1:UM2_W];
+  wire marker_s38 = tail_s38[TAIL_W-1];
+  wire marker_bad_s38 = tail_s38[TAIL_W-2];
+  wire [AO_MULT_W-1:0] mult_s38 = tail_s38[TAIL_W-3-:AO_MULT_W];
+  wire [AO_ADD_W-1:0] add_s38 = tail_s38[AO_ADD_W+1:2];
+  wire [1:0] axis_s38 = tail_s38[1:0];
+
+  // ===========================================================================
+  // Reciprocals, stages 5 to 18
+  // ===========================================================================
+  wire [MW-1:0] rdu_mant_s16;
+  wire [EW-1:0] rdu_exp_s16;
+  wire [MW-1:0] kv_mant_s18;
+  wire [EW-1:0] kv_exp_s18;
+  wire [MW-1:0] kw_mant_s18;
+  wire [EW-1:0] kw_exp_s18;
+
+  ao_setup_recip u_recip (
+      .clk             (clk),
+      .inv_du_mant_s4  (du_mant_s4),
+      .inv_du_exp_s4   (du_exp_s4),
+      .inv_dv_mant_s4  (dv_mant_s4),
+      .inv_dv_exp_s4   (dv_exp_s4),
+      .inv_dw_mant_s4  (dw_mant_s4),
+      .inv_dw_exp_s4   (dw_exp_s4),
+      .inv_du_mant_s16 (du_mant_s16),
+      .inv_du_exp_s16  (du_exp_s16),
+      .inv_rdu_mant_s16(rdu_mant_s16),
+      .inv_rdu_exp_s16 (rdu_exp_s16),
+      .inv_kv_mant_s18 (kv_mant_s18),
+      .inv_kv_exp_s18  (kv_exp_s18),
+      .inv_kw_mant_s18 (kw_mant_s18),
+      .inv_kw_exp_s18  (kw_exp_s18)
   );
 
   // ===========================================================================
-  // Stages 17 to 18: K = |du / dc| for the field-of-view clip
+  // Slopes and field-of-view clip, stages 17 to 26
   // ===========================================================================
-  wire [MW-1:0] du_mant_s16 = early_q[16][E_MANT+:MW];
-  wire signed [EW-1:0] du_exp_s16 = early_q[16][E_EXP+:EW];
-  wire signed [DW:0] xv_s16 = early_q[16][E_XV+:DW+1];
-  wire signed [DW:0] xw_s16 = early_q[16][E_XW+:DW+1];
+  wire [SW-1:0] sv_s19;
+  wire [SW-1:0] sw_s19;
+  wire [BW-1:0] fov_lo_s26;
+  wire [BW-1:0] fov_hi_s26;
 
-  wire [MW-1:0] kv_mant_s18, kw_mant_s18;
-  wire signed [EW-1:0] kv_exp_s18, kw_exp_s18;
-  wire kv_zero_s18, kw_zero_s18;
-
-  ao_fmul u_mul_kv (
-      .clk      (clk),
-      .fm_a_mant(du_mant_s16),
-      .fm_a_exp (du_exp_s16),
-      .fm_a_zero(1'b0),
-      .fm_b_mant(rdv_mant_s16),
-      .fm_b_exp (rdv_exp_s16),
-      .fm_b_zero(1'b0),
-      .fm_mant  (kv_mant_s18),
-      .fm_exp   (kv_exp_s18),
-      .fm_zero  (kv_zero_s18)
-  );
-
-  ao_fmul u_mul_kw (
-      .clk      (clk),
-      .fm_a_mant(du_mant_s16),
-      .fm_a_exp (du_exp_s16),
-      .fm_a_zero(1'b0),
-      .fm_b_mant(rdw_mant_s16),
-      .fm_b_exp (rdw_exp_s16),
-      .fm_b_zero(1'b0),
-      .fm_mant  (kw_mant_s18),
-      .fm_exp   (kw_exp_s18),
-      .fm_zero  (kw_zero_s18)
+  ao_setup_clip u_clip (
+      .clk             (clk),
+      .clp_xv_s16      (xv_s16),
+      .clp_xw_s16      (xw_s16),
+      .clp_va_s16      (va_s16),
+      .clp_wa_s16      (wa_s16),
+      .clp_nv_s16      (nv_s16),
+      .clp_nw_s16      (nw_s16),
+      .clp_rdu_mant_s16(rdu_mant_s16),
+      .clp_rdu_exp_s16 (rdu_exp_s16),
+      .clp_kv_mant_s18 (kv_mant_s18),
+      .clp_kv_exp_s18  (kv_exp_s18),
+      .clp_kw_mant_s18 (kw_mant_s18),
+      .clp_kw_exp_s18  (kw_exp_s18),
+      .clp_ua_s21      (ua_s21),
+      .clp_flip_v_s21  (flips_s21[1]),
+      .clp_flip_w_s21  (flips_s21[0]),
+      .clp_zero_v_s23  (zeros_s23[1]),
+      .clp_zero_w_s23  (zeros_s23[0]),
+      .clp_nu_last_s25 (nu_last_s25),
+      .clp_sv_s19      (sv_s19),
+      .clp_sw_s19      (sw_s19),
+      .clp_fov_lo_s26  (fov_lo_s26),
+      .clp_fov_hi_s26  (fov_hi_s26)
   );
 
   // ===========================================================================
-  // Stages 17 to 19: slopes sv, sw
+  // Length factor, stages 20 to 25
   // ===========================================================================
-  localparam integer SLOPE_PROD_W = DW + 1 + MW + 1;
+  wire [AO_LEN_W-1:0] len_s25;
+  wire [AO_LEN_W-1:0] ilen_s25;
 
-  reg signed [SLOPE_PROD_W-1:0] sv_low_s17, sv_high_s17, sw_low_s17, sw_high_s17;
-  reg signed [EW-1:0] slope_shift_s17, slope_shift_s18;
-  reg signed [SHIFT_W-1:0] sv_prod_s18, sw_prod_s18;
-  reg signed [AO_SLOPE_W-1:0] sv_s19, sw_s19;
-
-  wire signed [SHIFT_W-1:0] sv_scaled = scale_shift(sv_prod_s18, slope_shift_s18);
-  wire signed [SHIFT_W-1:0] sw_scaled = scale_shift(sw_prod_s18, slope_shift_s18);
-
-  always @(posedge clk) begin
-    sv_low_s17      <= xv_s16 * $signed({1'b0, rdu_mant_s16[12:0]});
-    sv_high_s17     <= xv_s16 * $signed({1'b0, rdu_mant_s16[MW-1:13]});
-    sw_low_s17      <= xw_s16 * $signed({1'b0, rdu_mant_s16[12:0]});
-    sw_high_s17     <= xw_s16 * $signed({1'b0, rdu_mant_s16[MW-1:13]});
-    slope_shift_s17 <= rdu_exp_s16 + 10'sd24;
-
-    sv_prod_s18     <= (sv_high_s17 <<< 13) + sv_low_s17;
-    sw_prod_s18     <= (sw_high_s17 <<< 13) + sw_low_s17;
-    slope_shift_s18 <= slope_shift_s17;
-
-    sv_s19          <= sv_scaled[AO_SLOPE_W-1:0];
-    sw_s19          <= sw_scaled[AO_SLOPE_W-1:0];
-  end
-
-  // ===========================================================================
-  // Stages 17 to 26: field-of-view clip
-  // ===========================================================================
-  wire signed [CW-1:0] va_s16 = long_q[16][L_VA+:CW];
-  wire signed [CW-1:0] wa_s16 = long_q[16][L_WA+:CW];
-  wire [PW-1:0] nv_s16 = mid_q[16][M_NV+:PW];
-  wire [PW-1:0] nw_s16 = mid_q[16][M_NW+:PW];
-
-  localparam integer CLIP_X_W = CW + 1;
-  localparam integer CLIP_PROD_W = CLIP_X_W + MW + 1;
-
-  reg signed [CLIP_X_W-1:0] v_first_s17, v_last_s17, w_first_s17, w_last_s17;
-  reg signed [CLIP_X_W-1:0] v_first_s18, v_last_s18, w_first_s18, w_last_s18;
-  reg signed [CLIP_PROD_W-1:0] v_first_low_s19, v_first_high_s19;
-  reg signed [CLIP_PROD_W-1:0] v_last_low_s19, v_last_high_s19;
-  reg signed [CLIP_PROD_W-1:0] w_first_low_s19, w_first_high_s19;
-  reg signed [CLIP_PROD_W-1:0] w_last_low_s19, w_last_high_s19;
-  reg signed [EW-1:0] kv_exp_s19, kw_exp_s19, kv_exp_s20, kw_exp_s20;
-  reg signed [SHIFT_W-1:0] v_first_s20, v_last_s20, w_first_s20, w_last_s20;
-  reg signed [SHIFT_W-1:0] v_first_s21, v_last_s21, w_first_s21, w_last_s21;
-
-  always @(posedge clk) begin
-    v_first_s17      <= -(1 <<< FW) - va_s16;
-    v_last_s17       <= $signed({1'b0, nv_s16, {FW{1'b0}}}) - va_s16;
-    w_first_s17      <= -(1 <<< FW) - wa_s16;
-    w_last_s17       <= $signed({1'b0, nw_s16, {FW{1'b0}}}) - wa_s16;
-
-    v_first_s18      <= v_first_s17;
-    v_last_s18       <= v_last_s17;
-    w_first_s18      <= w_first_s17;
-    w_last_s18       <= w_last_s17;
-
-    v_first_low_s19  <= v_first_s18 * $signed({1'b0, kv_mant_s18[12:0]});
-    v_first_high_s19 <= v_first_s18 * $signed({1'b0, kv_mant_s18[MW-1:13]});
-    v_last_low_s19   <= v_last_s18 * $signed({1'b0, kv_mant_s18[12:0]});
-    v_last_high_s19  <= v_last_s18 * $signed({1'b0, kv_mant_s18[MW-1:13]});
-    w_first_low_s19  <= w_first_s18 * $signed({1'b0, kw_mant_s18[12:0]});
-    w_first_high_s19 <= w_first_s18 * $signed({1'b0, kw_mant_s18[MW-1:13]});
-    w_last_low_s19   <= w_last_s18 * $signed({1'b0, kw_mant_s18[12:0]});
-    w_last_high_s19  <= w_last_s18 * $signed({1'b0, kw_mant_s18[MW-1:13]});
-    kv_exp_s19       <= kv_exp_s18;
-    kw_exp_s19       <= kw_exp_s18;
-
-    v_first_s20      <= (v_first_high_s19 <<< 13) + v_first_low_s19;
-    v_last_s20       <= (v_last_high_s19 <<< 13) + v_last_low_s19;
-    w_first_s20      <= (w_first_high_s19 <<< 13) + w_first_low_s19;
-    w_last_s20       <= (w_last_high_s19 <<< 13) + w_last_low_s19;
-    kv_exp_s20       <= kv_exp_s19;
-    kw_exp_s20       <= kw_exp_s19;
-
-    v_first_s21      <= scale_shift(v_first_s20, kv_exp_s20);
-    v_last_s21       <= scale_shift(v_last_s20, kv_exp_s20);
-    w_first_s21      <= scale_shift(w_first_s20, kw_exp_s20);
-    w_last_s21       <= scale_shift(w_last_s20, kw_exp_s20);
-  end
-
-  // Saturate r, apply the direction and add ua
-  function automatic signed [DW-1:0] plane_cross;
-    input signed [SHIFT_W-1:0] value;
-    input flip;
-    input signed [CW-1:0] origin;
-    reg signed [SHIFT_W-1:0] limited;
-    reg signed [DW-1:0] offset;
-    begin
-      if (value < CLIP_MIN) limited = CLIP_MIN;
-      else if (value > CLIP_MAX) limited = CLIP_MAX;
-      else limited = value;
-      offset = limited[DW-1:0];
-      plane_cross = flip ? (origin - offset) : (origin + offset);
-    end
-  endfunction
-
-  wire signed [CW-1:0] ua_s21 = long_q[21][L_UA+:CW];
-  wire flip_v_s21 = mid_q[21][M_FLIP_V];
-  wire flip_w_s21 = mid_q[21][M_FLIP_W];
-
-  reg signed [DW-1:0] v_first_s22, v_last_s22, w_first_s22, w_last_s22;
-  reg signed [DW-1:0] v_min_s23, v_max_s23, w_min_s23, w_max_s23;
-  reg signed [BW-1:0] v_lo_s24, v_hi_s24, w_lo_s24, w_hi_s24;
-  reg signed [BW-1:0] vw_lo_s25, vw_hi_s25;
-  reg signed [BW-1:0] fov_lo_s26, fov_hi_s26;
-
-  wire zero_v_s23 = mid_q[23][M_ZERO_V];
-  wire zero_w_s23 = mid_q[23][M_ZERO_W];
-  wire [PW-1:0] nu_last_s25 = long_q[25][L_NU+:PW];
-
-  always @(posedge clk) begin
-    v_first_s22 <= plane_cross(v_first_s21, flip_v_s21, ua_s21);
-    v_last_s22  <= plane_cross(v_last_s21, flip_v_s21, ua_s21);
-    w_first_s22 <= plane_cross(w_first_s21, flip_w_s21, ua_s21);
-    w_last_s22  <= plane_cross(w_last_s21, flip_w_s21, ua_s21);
-
-    v_min_s23   <= (v_first_s22 < v_last_s22) ? v_first_s22 : v_last_s22;
-    v_max_s23   <= (v_first_s22 < v_last_s22) ? v_last_s22 : v_first_s22;
-    w_min_s23   <= (w_first_s22 < w_last_s22) ? w_first_s22 : w_last_s22;
-    w_max_s23   <= (w_first_s22 < w_last_s22) ? w_last_s22 : w_first_s22;
-
-    // An axis with dc == 0 puts no bound on the range.
-    v_lo_s24    <= zero_v_s23 ? BOUND_LOW : (v_min_s23 >>> FW) - 1;
-    v_hi_s24    <= zero_v_s23 ? BOUND_HIGH : (v_max_s23 >>> FW) + 1;
-    w_lo_s24    <= zero_w_s23 ? BOUND_LOW : (w_min_s23 >>> FW) - 1;
-    w_hi_s24    <= zero_w_s23 ? BOUND_HIGH : (w_max_s23 >>> FW) + 1;
-
-    vw_lo_s25   <= bound_max(v_lo_s24, w_lo_s24);
-    vw_hi_s25   <= bound_min(v_hi_s24, w_hi_s24);
-
-    fov_lo_s26  <= vw_lo_s25[BW-1] ? {BW{1'b0}} : vw_lo_s25;
-    fov_hi_s26  <= bound_min(vw_hi_s25, $signed({{(BW - PW) {1'b0}}, nu_last_s25}));
-  end
-
-  // ===========================================================================
-  // Stages 20 to 25: length factor L and its inverse IL
-  // ===========================================================================
-  localparam integer SQ_PROD_W = 2 * AO_SLOPE_W;
-
-  reg signed [SQ_PROD_W-1:0] sv_sq_low_s20, sv_sq_high_s20, sw_sq_low_s20, sw_sq_high_s20;
-  reg signed [AO_SLOPE_W-1:0] sv_s20, sw_s20;
-  reg [SQ_PROD_W:0] sq_sum_s21;
-  reg [14:0] q_s22;
-  reg [AO_LEN_W-1:0] len_base_s23, ilen_base_s23;
-  reg [10:0] len_delta_s23;
-  reg signed [11:0] ilen_delta_s23;
-  reg [8:0] q_frac_s23;
-  reg [19:0] len_step_s24;
-  reg signed [21:0] ilen_step_s24;
-  reg [AO_LEN_W-1:0] len_base_s24, ilen_base_s24;
-  reg [AO_LEN_W-1:0] len_s25, ilen_s25;
-
-  wire [AO_LEN_W-1:0] rom_len_base, rom_ilen_base;
-  wire [10:0] rom_len_delta;
-  wire signed [11:0] rom_ilen_delta;
-
-  ao_length_rom u_length_rom (
-      .lrom_index     (q_s22[14:9]),
-      .lrom_len_base  (rom_len_base),
-      .lrom_len_delta (rom_len_delta),
-      .lrom_ilen_base (rom_ilen_base),
-      .lrom_ilen_delta(rom_ilen_delta)
+  ao_setup_length u_length (
+      .clk         (clk),
+      .len_sv_s19  (sv_s19),
+      .len_sw_s19  (sw_s19),
+      .len_len_s25 (len_s25),
+      .len_ilen_s25(ilen_s25)
   );
 
-  // The slopes' sign bits cancel in the squares, so the low factor is
-  // taken unsigned and the high factor signed.
-  wire signed [SQ_PROD_W+1:0] sq_total = (sv_sq_high_s20 <<< 14) + sv_sq_low_s20
-                                       + (sw_sq_high_s20 <<< 14) + sw_sq_low_s20;
-  wire sq_over = |sq_sum_s21[SQ_PROD_W:49];
+  // Slopes and L wait here for the range.
+  wire [4*SW-1:0] slope_reads;
+  wire [2*AO_LEN_W-1:0] length_reads;
 
-  always @(posedge clk) begin
-    sv_sq_low_s20  <= sv_s19 * $signed({1'b0, sv_s19[13:0]});
-    sv_sq_high_s20 <= sv_s19 * $signed(sv_s19[AO_SLOPE_W-1:14]);
-    sw_sq_low_s20  <= sw_s19 * $signed({1'b0, sw_s19[13:0]});
-    sw_sq_high_s20 <= sw_s19 * $signed(sw_s19[AO_SLOPE_W-1:14]);
-    sv_s20         <= sv_s19;
-    sw_s20         <= sw_s19;
-
-    sq_sum_s21     <= sq_total[SQ_PROD_W:0];
-
-    q_s22          <= sq_over ? Q_MAX : sq_sum_s21[48:34];
-
-    len_base_s23   <= rom_len_base;
-    len_delta_s23  <= rom_len_delta;
-    ilen_base_s23  <= rom_ilen_base;
-    ilen_delta_s23 <= rom_ilen_delta;
-    q_frac_s23     <= q_s22[8:0];
-
-    len_step_s24   <= len_delta_s23 * q_frac_s23;
-    ilen_step_s24  <= ilen_delta_s23 * $signed({1'b0, q_frac_s23});
-    len_base_s24   <= len_base_s23;
-    ilen_base_s24  <= ilen_base_s23;
-
-    len_s25        <= len_base_s24 + {6'd0, len_step_s24[19:9]};
-    ilen_s25       <= ilen_base_s24 + {{4{ilen_step_s24[21]}}, ilen_step_s24[21:9]};
-  end
-
-  // ===========================================================================
-  // Stages 26 to 30: TOF window clip
-  // ===========================================================================
-  localparam integer CI_PROD_W = TOF_C_W + 1 + 10;
-  localparam integer CTR_W = TOF_C_W + 3;
-
-  wire signed [TOF_C_W:0] tof_cn_s25 = mid_q[25][M_CN+:TOF_C_W+1];
-  wire signed [UM2_W-1:0] um2_s27 = long_q[27][L_UM2+:UM2_W];
-  wire neg_s25 = long_q[25][L_NEG];
-
-  reg signed [CI_PROD_W-1:0] ci_low_s26, ci_high_s26;
-  reg [AO_TOFREG_W+9-1:0] hw_low_s26, hw_high_s26;
-  reg signed [AO_LEN_W:0] len_signed_s26;
-  reg signed [CTR_W-1:0] ci_s27, ctr_s28;
-  reg [AO_TOFREG_W-1:0] hw_s27, hw_s28;
-  reg signed [CTR_W:0] ctr_lo_s29, ctr_hi_s29;
-  reg signed [BW-1:0] tof_lo_s30, tof_hi_s30;
-  reg signed [BW-1:0] fov_lo_s27, fov_hi_s27, fov_lo_s28, fov_hi_s28;
-  reg signed [BW-1:0] fov_lo_s29, fov_hi_s29, fov_lo_s30, fov_hi_s30;
-
-  wire signed [CI_PROD_W+9:0] ci_total = (ci_high_s26 <<< 9) + ci_low_s26;
-  wire [AO_TOFREG_W+AO_LEN_W-1:0] hw_total = {hw_high_s26, 9'd0} + {8'd0, hw_low_s26};
-
-  always @(posedge clk) begin
-    ci_low_s26     <= tof_cn_s25 * $signed({1'b0, ilen_s25[8:0]});
-    ci_high_s26    <= tof_cn_s25 * $signed({1'b0, ilen_s25[AO_LEN_W-1:9]});
-    hw_low_s26     <= reg_tof_window * ilen_s25[8:0];
-    hw_high_s26    <= reg_tof_window * ilen_s25[AO_LEN_W-1:9];
-    len_signed_s26 <= neg_s25 ? -$signed({1'b0, len_s25}) : $signed({1'b0, len_s25});
-
-    ci_s27         <= ci_total[16+:CTR_W];
-    hw_s27         <= hw_total[16+:AO_TOFREG_W];
-
-    ctr_s28        <= (um2_s27 <<< 1) + ci_s27;
-    hw_s28         <= hw_s27;
-
-    ctr_lo_s29     <= ctr_s28 - $signed({1'b0, hw_s28});
-    ctr_hi_s29     <= ctr_s28 + $signed({1'b0, hw_s28});
-
-    tof_lo_s30     <= (ctr_lo_s29 >>> 16) - 1;
-    tof_hi_s30     <= (ctr_hi_s29 >>> 16) + 1;
-
-    fov_lo_s27     <= fov_lo_s26;
-    fov_hi_s27     <= fov_hi_s26;
-    fov_lo_s28     <= fov_lo_s27;
-    fov_hi_s28     <= fov_hi_s27;
-    fov_lo_s29     <= fov_lo_s28;
-    fov_hi_s29     <= fov_hi_s28;
-    fov_lo_s30     <= fov_lo_s29;
-    fov_hi_s30     <= fov_hi_s29;
-  end
-
-  // ===========================================================================
-  // Stages 31 to 32: step range
-  // ===========================================================================
-  reg signed [BW-1:0] lo_s31, hi_s31;
-  reg empty_s32;
-  reg [PW-1:0] start_s32, steps_s32;
-
-  wire early_empty_s31 = long_q[31][L_EMPTY];
-  wire [BW-1:0] steps_wide = hi_s31 - lo_s31 + 1'b1;
-
-  always @(posedge clk) begin
-    lo_s31    <= tof_on ? bound_max(fov_lo_s30, tof_lo_s30) : fov_lo_s30;
-    hi_s31    <= tof_on ? bound_min(fov_hi_s30, tof_hi_s30) : fov_hi_s30;
-
-    empty_s32 <= early_empty_s31 || (lo_s31 > hi_s31);
-    start_s32 <= lo_s31[PW-1:0];
-    steps_s32 <= steps_wide[PW-1:0];
-  end
-
-  // ===========================================================================
-  // Stages 33 to 38: start positions and TOF argument
-  // ===========================================================================
-  localparam integer DSTART_W = CW + 2;
-  localparam integer TDIST_W = UM2_W + 1;
-  localparam integer POS_PROD_W = DSTART_W + 15;
-  localparam integer S0_PROD_W = TDIST_W + 10;
-  localparam integer TARG_IN_W = TOF_C_W + 4;
-  localparam integer TARG_PROD_W = TARG_IN_W + 13;
-  localparam integer TSTEP_PROD_W = AO_LEN_W + 1 + 13;
-
-  // Slopes, L and the signed L wait here for the range.
-  reg signed [AO_SLOPE_W-1:0] sv_q[21:LAST];
-  reg signed [AO_SLOPE_W-1:0] sw_q[21:LAST];
-  reg [AO_LEN_W-1:0] len_q[26:38];
-  reg signed [AO_LEN_W:0] len_signed_q[27:37];
-
-  always @(posedge clk) begin : value_shift
-    integer stage;
-    sv_q[21] <= sv_s20;
-    sw_q[21] <= sw_s20;
-    len_q[26] <= len_s25;
-    len_signed_q[27] <= len_signed_s26;
-    for (stage = 22; stage <= LAST; stage = stage + 1) begin
-      sv_q[stage] <= sv_q[stage-1];
-      sw_q[stage] <= sw_q[stage-1];
-    end
-    for (stage = 27; stage <= 38; stage = stage + 1) len_q[stage] <= len_q[stage-1];
-    for (stage = 28; stage <= 37; stage = stage + 1) len_signed_q[stage] <= len_signed_q[stage-1];
-  end
-
-  wire signed [CW-1:0] ua_s32 = long_q[32][L_UA+:CW];
-  wire signed [UM2_W-1:0] um2_s32 = long_q[32][L_UM2+:UM2_W];
-  wire neg_s32 = long_q[32][L_NEG];
-  wire signed [CW-1:0] va_s35 = long_q[35][L_VA+:CW];
-  wire signed [CW-1:0] wa_s35 = long_q[35][L_WA+:CW];
-  wire signed [TOF_C_W-1:0] tof_c_s35 = long_q[35][L_C+:TOF_C_W];
-
-  reg signed [DSTART_W-1:0] dstart_s33;
-  reg signed [TDIST_W-1:0] tdist_s33;
-  reg empty_s33, empty_s34, empty_s35, empty_s36, empty_s37, empty_s38;
-  reg [PW-1:0] start_s33, start_s34, start_s35, start_s36, start_s37, start_s38;
-  reg [PW-1:0] steps_s33, steps_s34, steps_s35, steps_s36, steps_s37, steps_s38;
-  reg signed [POS_PROD_W-1:0] pv_low_s34, pv_high_s34, pw_low_s34, pw_high_s34;
-  reg signed [S0_PROD_W-1:0] s0_low_s34, s0_high_s34;
-  reg signed [POS_PROD_W+14:0] pv_sum_s35, pw_sum_s35;
-  reg signed [S0_PROD_W+9:0] s0_sum_s35;
-  reg signed [AO_POS_W-1:0] pv_s36, pw_s36, pv_s37, pw_s37, pv_s38, pw_s38;
-  reg signed [TARG_IN_W-1:0] s0c_s36;
-  reg signed [TARG_PROD_W-1:0] targ_low_s37, targ_high_s37;
-  reg signed [TSTEP_PROD_W-1:0] tstep_low_s37, tstep_high_s37;
-  reg signed [AO_TARG_W-1:0] targ_s38;
-  reg signed [AO_TSTEP_W-1:0] tstep_s38;
-
-  wire signed [DSTART_W-1:0] start_u = $signed(
-      {{(DSTART_W - PW - FW) {1'b0}}, start_s32, {FW{1'b0}}}
+  ao_setup_carry #(
+      .WIDTH(2 * SW),
+      .DEPTH(SLOPE_DEPTH),
+      .READS(2)
+  ) u_carry_slope (
+      .clk       (clk),
+      .cb_wr_en  (slope_write),
+      .cb_wr_slot(slope_ptr),
+      .cb_wr_data({sv_s19, sw_s19}),
+      .cb_rd_slot({slope_slot[LAST], slope_slot[33]}),
+      .cb_rd_data(slope_reads)
   );
-  wire signed [TDIST_W-1:0] start_um2 = $signed(
-      {{(TDIST_W - PW - FW - 1) {1'b0}}, start_s32, {(FW + 1) {1'b0}}}
+
+  ao_setup_carry #(
+      .WIDTH(AO_LEN_W),
+      .DEPTH(LENGTH_DEPTH),
+      .READS(2)
+  ) u_carry_length (
+      .clk       (clk),
+      .cb_wr_en  (length_write),
+      .cb_wr_slot(length_ptr),
+      .cb_wr_data(len_s25),
+      .cb_rd_slot({length_slot[LAST], length_slot[33]}),
+      .cb_rd_data(length_reads)
   );
-  wire signed [POS_PROD_W+14:0] pv_offset = pv_sum_s35 >>> FW;
-  wire signed [POS_PROD_W+14:0] pw_offset = pw_sum_s35 >>> FW;
-  wire signed [S0_PROD_W+9:0] s0_value = s0_sum_s35 >>> (FW + 1);
-  wire signed [TARG_PROD_W+12:0] targ_total = (targ_high_s37 <<< 12) + targ_low_s37;
-  wire signed [TSTEP_PROD_W+12:0] tstep_total = (tstep_high_s37 <<< 12) + tstep_low_s37;
-  wire signed [AO_SLOPE_W-1:0] sv_s33 = sv_q[33];
-  wire signed [AO_SLOPE_W-1:0] sw_s33 = sw_q[33];
-  wire [AO_LEN_W-1:0] len_s33 = len_q[33];
-  wire signed [AO_LEN_W:0] len_signed_s36 = len_signed_q[36];
 
-  always @(posedge clk) begin
-    dstart_s33     <= start_u - ua_s32;
-    tdist_s33      <= neg_s32 ? (um2_s32 - start_um2) : (start_um2 - um2_s32);
-    empty_s33      <= empty_s32;
-    start_s33      <= start_s32;
-    steps_s33      <= steps_s32;
-
-    pv_low_s34     <= dstart_s33 * $signed({1'b0, sv_s33[13:0]});
-    pv_high_s34    <= dstart_s33 * $signed(sv_s33[AO_SLOPE_W-1:14]);
-    pw_low_s34     <= dstart_s33 * $signed({1'b0, sw_s33[13:0]});
-    pw_high_s34    <= dstart_s33 * $signed(sw_s33[AO_SLOPE_W-1:14]);
-    s0_low_s34     <= tdist_s33 * $signed({1'b0, len_s33[8:0]});
-    s0_high_s34    <= tdist_s33 * $signed({1'b0, len_s33[AO_LEN_W-1:9]});
-    empty_s34      <= empty_s33;
-    start_s34      <= start_s33;
-    steps_s34      <= steps_s33;
-
-    pv_sum_s35     <= (pv_high_s34 <<< 14) + pv_low_s34;
-    pw_sum_s35     <= (pw_high_s34 <<< 14) + pw_low_s34;
-    s0_sum_s35     <= (s0_high_s34 <<< 9) + s0_low_s34;
-    empty_s35      <= empty_s34;
-    start_s35      <= start_s34;
-    steps_s35      <= steps_s34;
-
-    pv_s36         <= (va_s35 <<< (AO_POS_FRAC - FW)) + $signed(pv_offset[AO_POS_W-1:0]);
-    pw_s36         <= (wa_s35 <<< (AO_POS_FRAC - FW)) + $signed(pw_offset[AO_POS_W-1:0]);
-    s0c_s36        <= $signed(s0_value[TARG_IN_W-1:0]) - tof_c_s35;
-    empty_s36      <= empty_s35;
-    start_s36      <= start_s35;
-    steps_s36      <= steps_s35;
-
-    targ_low_s37   <= s0c_s36 * $signed({1'b0, reg_tof_scale[11:0]});
-    targ_high_s37  <= s0c_s36 * $signed({1'b0, reg_tof_scale[AO_TOFREG_W-1:12]});
-    tstep_low_s37  <= len_signed_s36 * $signed({1'b0, reg_tof_scale[11:0]});
-    tstep_high_s37 <= len_signed_s36 * $signed({1'b0, reg_tof_scale[AO_TOFREG_W-1:12]});
-    pv_s37         <= pv_s36;
-    pw_s37         <= pw_s36;
-    empty_s37      <= empty_s36;
-    start_s37      <= start_s36;
-    steps_s37      <= steps_s36;
-
-    targ_s38       <= tof_on ? targ_total[16+:AO_TARG_W] : {AO_TARG_W{1'b0}};
-    tstep_s38      <= tof_on ? tstep_total[16+:AO_TSTEP_W] : {AO_TSTEP_W{1'b0}};
-    pv_s38         <= pv_s37;
-    pw_s38         <= pw_s37;
-    empty_s38      <= empty_s37;
-    start_s38      <= start_s37;
-    steps_s38      <= steps_s37;
-  end
+  wire [SW-1:0] sv_s33 = slope_reads[2*SW-1:SW];
+  wire [SW-1:0] sw_s33 = slope_reads[SW-1:0];
+  wire [SW-1:0] sv_s38 = slope_reads[4*SW-1:3*SW];
+  wire [SW-1:0] sw_s38 = slope_reads[3*SW-1:2*SW];
+  wire [AO_LEN_W-1:0] len_s33 = length_reads[AO_LEN_W-1:0];
+  wire [AO_LEN_W-1:0] len_s38 = length_reads[2*AO_LEN_W-1:AO_LEN_W];
 
   // ===========================================================================
-  // Stage 38: record
+  // TOF window clip and step range, stages 26 to 32
   // ===========================================================================
-  wire [LONG_W-1:0] long_s38 = long_q[LAST];
-  wire marker_s38 = long_s38[L_MARKER];
-  wire marker_bad_s38 = long_s38[L_BAD];
+  wire empty_s32;
+  wire [PW-1:0] start_s32;
+  wire [PW-1:0] steps_s32;
+
+  ao_setup_window u_window (
+      .clk                (clk),
+      .win_tof_on         (tof_on),
+      .reg_tof_window     (reg_tof_window),
+      .win_tof_cn_s25     (tof_cn_s25),
+      .win_ilen_s25       (ilen_s25),
+      .win_um2_s27        (um2_s27),
+      .win_fov_lo_s26     (fov_lo_s26),
+      .win_fov_hi_s26     (fov_hi_s26),
+      .win_early_empty_s31(early_empty_s31),
+      .win_empty_s32      (empty_s32),
+      .win_start_s32      (start_s32),
+      .win_steps_s32      (steps_s32)
+  );
+
+  // ===========================================================================
+  // Start positions, TOF argument and record, stages 33 to 38
+  // ===========================================================================
+  wire empty_s38;
   wire [AO_REC_W-1:0] record_s38;
 
-  assign record_s38[AO_REC_AXIS_LSB+:2]            = long_s38[L_AXIS+:2];
-  assign record_s38[AO_REC_START_LSB+:AO_PLANE_W]  = start_s38;
-  assign record_s38[AO_REC_STEPS_LSB+:AO_PLANE_W]  = steps_s38;
-  assign record_s38[AO_REC_POSV_LSB+:AO_POS_W]     = pv_s38;
-  assign record_s38[AO_REC_POSW_LSB+:AO_POS_W]     = pw_s38;
-  assign record_s38[AO_REC_SLOPEV_LSB+:AO_SLOPE_W] = sv_q[LAST];
-  assign record_s38[AO_REC_SLOPEW_LSB+:AO_SLOPE_W] = sw_q[LAST];
-  assign record_s38[AO_REC_TARG_LSB+:AO_TARG_W]    = targ_s38;
-  assign record_s38[AO_REC_TSTEP_LSB+:AO_TSTEP_W]  = tstep_s38;
-  assign record_s38[AO_REC_MULT_LSB+:AO_MULT_W]    = long_s38[L_MULT+:AO_MULT_W];
-  assign record_s38[AO_REC_ADD_LSB+:AO_ADD_W]      = long_s38[L_ADD+:AO_ADD_W];
-  assign record_s38[AO_REC_LEN_LSB+:AO_LEN_W]      = len_q[LAST];
+  ao_setup_record u_record (
+      .clk           (clk),
+      .rec_tof_on    (tof_on),
+      .reg_tof_scale (reg_tof_scale),
+      .rec_empty_s32 (empty_s32),
+      .rec_start_s32 (start_s32),
+      .rec_steps_s32 (steps_s32),
+      .rec_ua_s32    (ua_s32),
+      .rec_um2_s32   (um2_s32),
+      .rec_neg_s32   (neg_s32),
+      .rec_sv_s33    (sv_s33),
+      .rec_sw_s33    (sw_s33),
+      .rec_len_s33   (len_s33),
+      .rec_va_s35    (va_s35),
+      .rec_wa_s35    (wa_s35),
+      .rec_tof_c_s35 (tof_c_s35),
+      .rec_axis_s38  (axis_s38),
+      .rec_sv_s38    (sv_s38),
+      .rec_sw_s38    (sw_s38),
+      .rec_mult_s38  (mult_s38),
+      .rec_add_s38   (add_s38),
+      .rec_len_s38   (len_s38),
+      .rec_empty_s38 (empty_s38),
+      .rec_record_s38(record_s38)
+  );
 
   wire pipe_out = valid_s[LAST];
   wire fifo_push = pipe_out && (marker_s38 || !empty_s38);
   assign drop = pipe_out && !marker_s38 && empty_s38;
   assign set_empty_pulse = drop;
 
-  // Markers carry no record; it is zeroed to keep table contents out of it.
+  // Markers carry no record. It is zeroed to keep table contents out of it.
   wire [FIFO_W-1:0] fifo_wr_data = {
     marker_s38, marker_bad_s38, marker_s38 ? {AO_REC_W{1'b0}} : record_s38
   };
-
-  /* verilator lint_on WIDTHEXPAND */
-  /* verilator lint_on WIDTHTRUNC */
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Output FIFO

@@ -8,6 +8,15 @@ rtl/ao_recip_seed_rom.v
 rtl/ao_length_rom.v
 rtl/ao_regs.v
 rtl/ao_screen.v
+rtl/ao_setup_mul.v
+rtl/ao_setup_carry.v
+rtl/ao_setup_endpoint.v
+rtl/ao_setup_axis.v
+rtl/ao_setup_recip.v
+rtl/ao_setup_clip.v
+rtl/ao_setup_length.v
+rtl/ao_setup_window.v
+rtl/ao_setup_record.v
 rtl/ao_setup.v
 rtl/ao_control.v
 rtl/ao_stepper.v

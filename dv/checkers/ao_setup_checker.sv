@@ -25,6 +25,7 @@ module ao_setup_checker #(
     input logic [         1:0] out_count,
     input logic                fifo_rd_pending,
     input logic                fifo_push,
+    input logic                pipe_enter,
     input logic                pipe_out,
     input logic                pipe_marker
 );
@@ -62,6 +63,10 @@ module ao_setup_checker #(
 
   a_intake_rate :
   assert property (@(posedge clk) disable iff (!rst_n) scr_valid && set_ready |=> !set_ready);
+
+  // The carried-field buffers are sized for one event every two cycles.
+  a_event_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_enter |=> !pipe_enter);
 
   a_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({set_valid, set_ready}));
@@ -129,6 +134,7 @@ bind ao_setup ao_setup_checker #(
     .out_count      (out_count),
     .fifo_rd_pending(fifo_rd_pending),
     .fifo_push      (fifo_push),
+    .pipe_enter     (valid_s[1]),
     .pipe_out       (pipe_out),
     .pipe_marker    (marker_s38)
 );
