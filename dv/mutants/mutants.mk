@@ -14,7 +14,10 @@ MUTANT_ARGS  ?=
 # -----------------------------------------------------------------------------
 # Waived survivors, at most two, each with its reason
 # -----------------------------------------------------------------------------
-MUTANT_WAIVERS :=
+# M60: the exponent of a zero product is never read. The ratio unit and the
+# sens sweep test the zero flag before the exponent, and the setup never
+# multiplies by zero. A proof would need the whole ratio pipeline.
+MUTANT_WAIVERS := M60
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
