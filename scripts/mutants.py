@@ -231,7 +231,13 @@ def write_rows(rows):
 
 
 def draw(args):
-    rows = [r for r in read_rows() if r["result"] not in ("no build", "line gone")]
+    rows = []
+    for row in read_rows():
+        if row["result"] not in ("no build", "line gone") and not locate(row, ROOT):
+            print("%s: line gone" % row["id"])
+            row["result"] = "line gone"
+        if row["result"] not in ("no build", "line gone"):
+            rows.append(row)
     taken = {"%s:%s" % (r["file"], r["line"]) for r in rows}
     next_id = max([int(r["id"][1:]) for r in read_rows()] + [0]) + 1
     pool = {c["site"]: c for c in candidates()}
@@ -323,24 +329,27 @@ def draw(args):
 # -----------------------------------------------------------------------------
 # Copies and runs
 # -----------------------------------------------------------------------------
-def apply(row, copy):
-    """Writes the fault into a copy and elaborates it."""
-    path = os.path.join(copy, row["file"])
+def locate(row, tree):
+    """File and line index of a row's line in a tree, or None when it is gone."""
+    path = os.path.join(tree, row["file"])
     lines = open(path).readlines() if os.path.exists(path) else []
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].split("//", 1)[0].strip() != row["old"]:
-        # A line may have moved, within its file or into a file split off it
-        stem = row["file"][:-2]
-        moved = [(name, i) for name in [row["file"]] + sorted(
-                     os.path.relpath(f, copy) for f in glob.glob(
-                         os.path.join(copy, glob.escape(stem) + "_*.v")))
-                 if os.path.exists(os.path.join(copy, name))
-                 for i, l in enumerate(open(os.path.join(copy, name)))
-                 if l.split("//", 1)[0].strip() == row["old"]]
-        if len(moved) != 1:
-            return "line gone"
-        path, index = os.path.join(copy, moved[0][0]), moved[0][1]
-        lines = open(path).readlines()
+    if index < len(lines) and lines[index].split("//", 1)[0].strip() == row["old"]:
+        return path, index
+    # A line may have moved, within its file or into a file split off it
+    names = [path] + sorted(glob.glob(os.path.join(tree, glob.escape(row["file"][:-2]) + "_*.v")))
+    moved = [(name, i) for name in names if os.path.exists(name)
+             for i, l in enumerate(open(name)) if l.split("//", 1)[0].strip() == row["old"]]
+    return moved[0] if len(moved) == 1 else None
+
+
+def apply(row, copy):
+    """Writes the fault into a copy and elaborates it."""
+    found = locate(row, copy)
+    if not found:
+        return "line gone"
+    path, index = found
+    lines = open(path).readlines()
     original = lines[index]
     indent = original[:len(original) - len(original.lstrip())]
     lines[index] = indent + row["new"] + "\n"
