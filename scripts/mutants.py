@@ -336,9 +336,13 @@ def locate(row, tree):
     index = int(row["line"]) - 1
     if index < len(lines) and lines[index].split("//", 1)[0].strip() == row["old"]:
         return path, index
-    # A line may have moved, within its file or into a file split off it
-    names = [path] + sorted(glob.glob(os.path.join(tree, glob.escape(row["file"][:-2]) + "_*.v")))
-    moved = [(name, i) for name in names if os.path.exists(name)
+    # A line may have moved within its file, where the copy nearest its old
+    # place is taken, or into a file split off it, where it must be unique
+    same = [i for i, l in enumerate(lines) if l.split("//", 1)[0].strip() == row["old"]]
+    if same:
+        return path, min(same, key=lambda i: (abs(i - index), i))
+    names = sorted(glob.glob(os.path.join(tree, glob.escape(row["file"][:-2]) + "_*.v")))
+    moved = [(name, i) for name in names
              for i, l in enumerate(open(name)) if l.split("//", 1)[0].strip() == row["old"]]
     return moved[0] if len(moved) == 1 else None
 
