@@ -14,6 +14,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
@@ -499,6 +500,11 @@ def run(args):
 
     # mutants
     def one(row):
+        start = time.time()
+        row, result = judge(row)
+        return row, result, time.time() - start
+
+    def judge(row):
         if not tests_of(row):
             return row, "no test"
         copy, state = make_copy(row, build)
@@ -525,12 +531,12 @@ def run(args):
     waived = set(args.waive.split(",")) if args.waive else set()
     bad = list(broken)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, result in pool.map(one, rows):
+        for row, result, seconds in pool.map(one, rows):
             if result == "survived" and row["id"] in waived:
                 result = "waived"
             row["result"] = result
-            print("%-4s %-14s %-8s %-14s %s" % (row["id"], row["unit"], row["class"],
-                                               row["operator"], result))
+            print("%-4s %-17s %-8s %-14s %-11s %6.1f s" % (
+                row["id"], row["unit"], row["class"], row["operator"], result, seconds))
             if result not in DONE:
                 bad.append(row["id"])
     if not subset:
