@@ -76,7 +76,9 @@ module ao_lane_inc #(
   // Increment stage 0: step and event scale
   // -----------------------------------------------------------------------------
   // The scale is read from the slot by the step's tag, and that read fans out
-  // to every partial product, so it is registered before the multiply.
+  // to every partial product, so it is registered before the multiply. Each
+  // corner takes its own copy, zero for an unused corner. The copies differ,
+  // so they are not merged, and each one drives a single corner's products.
   reg                                valid_b0;
   reg     [            AO_TAG_W-1:0] tag_b0;
   reg                                last_b0;
@@ -84,7 +86,7 @@ module ao_lane_inc #(
   reg     [     AO_PORTS*BANK_W-1:0] bank_b0;
   reg     [    AO_PORTS*BANK_AW-1:0] addr_b0;
   reg     [AO_PORTS*AO_WEIGHT_W-1:0] weight_b0;
-  reg     [           AO_MANT_W-1:0] mant_b0;
+  reg     [   CORNERS*AO_MANT_W-1:0] mant_b0;
   reg     [          AO_SHIFT_W-1:0] shift_b0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -102,8 +104,10 @@ module ao_lane_inc #(
     bank_b0   <= inc_in_bank;
     addr_b0   <= inc_in_addr;
     weight_b0 <= inc_in_weight;
-    mant_b0   <= inc_mant;
-    shift_b0  <= inc_shift;
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      mant_b0[corner*AO_MANT_W+:AO_MANT_W] <= inc_mant & {AO_MANT_W{inc_in_mask[corner]}};
+    end
+    shift_b0 <= inc_shift;
   end
 
   // -----------------------------------------------------------------------------
@@ -139,11 +143,13 @@ module ao_lane_inc #(
     zero_b1  <= (shift_b0 >= SHIFT_ZERO);
     for (corner = 0; corner < CORNERS; corner = corner + 1) begin
       prod_lo_b1[corner*PART_W+:PART_W] <=
-          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * mant_b0[0+:MANT_PART_W];
+          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * mant_b0[corner*AO_MANT_W+:MANT_PART_W];
       prod_mid_b1[corner*PART_W+:PART_W] <=
-          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * mant_b0[MANT_PART_W+:MANT_PART_W];
+          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] *
+          mant_b0[corner*AO_MANT_W+MANT_PART_W+:MANT_PART_W];
       prod_hi_b1[corner*TOP_W+:TOP_W] <=
-          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] * mant_b0[2*MANT_PART_W+:MANT_TOP_W];
+          weight_b0[corner*AO_WEIGHT_W+:AO_WEIGHT_W] *
+          mant_b0[corner*AO_MANT_W+2*MANT_PART_W+:MANT_TOP_W];
     end
   end
 
