@@ -27,6 +27,7 @@ module ao_sweep_update (
   reg [AO_VOXEL_W-1:0] x_s1;
   reg [  AO_ACC_W-1:0] acc_s1;
   reg [AO_VOXEL_W-1:0] inv_s1;
+  reg [           8:1] keep_pipe;
 
   always @(posedge clk) begin
     x_s1   <= upd_x;
@@ -48,6 +49,7 @@ module ao_sweep_update (
   reg [AO_VOXEL_W-1:0] inv_s3;
   reg [      XA_W-1:0] xa_s4;
   reg [AO_VOXEL_W-1:0] inv_s4;
+  reg [AO_VOXEL_W-1:0] inv_mid_s4;
 
   always @(posedge clk) begin
     xa_low_s2   <= x_s1 * acc_s1[HALF_W-1:0];
@@ -59,13 +61,16 @@ module ao_sweep_update (
     inv_s3      <= inv_s2;
     xa_s4       <= {xa_high_s3, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, xa_low_s3};
     inv_s4      <= inv_s3;
+    inv_mid_s4  <= keep_pipe[3] ? {AO_VOXEL_W{1'b0}} : inv_s3;
   end
 
   // ===========================================================================
   // times invsens, three 16 x 16 products
   // ===========================================================================
   // The top product is formed one stage later, beside the first sum, so that
-  // inv_s4 drives two multipliers instead of three.
+  // inv_s4 drives one multiplier instead of three. The middle product takes
+  // its own copy, zero for a kept voxel, whose product is not used. Being
+  // different, the copy is not merged with inv_s4.
   reg [      PP_W-1:0] part0_s5;
   reg [      PP_W-1:0] part1_s5;
   reg [    HALF_W-1:0] xa_top_s5;
@@ -76,7 +81,7 @@ module ao_sweep_update (
 
   always @(posedge clk) begin
     part0_s5  <= xa_s4[HALF_W-1:0] * inv_s4;
-    part1_s5  <= xa_s4[2*HALF_W-1:HALF_W] * inv_s4;
+    part1_s5  <= xa_s4[2*HALF_W-1:HALF_W] * inv_mid_s4;
     xa_top_s5 <= xa_s4[XA_W-1:2*HALF_W];
     inv_s5    <= inv_s4;
     part01_s6 <= {part1_s5, {HALF_W{1'b0}}} + {{HALF_W{1'b0}}, part0_s5};
@@ -103,7 +108,6 @@ module ao_sweep_update (
   end
 
   // keep flag and x wait for the result
-  reg [8:1] keep_pipe;
   reg [AO_VOXEL_W-1:0] x_pipe[3:8];
   integer i;
 
