@@ -51,8 +51,8 @@ request's ID, and zero read data on error beats. Because every ready output
 is low in reset, no port can take a transfer there. In the sens build the
 inverse sensitivity inputs of the checker are tied low.
 
-The AXI4 master's monitor checks the order of bursts that meet (Interface
-Specification, section 7.6). A burst is contended when AWVALID and ARVALID are
+The AXI4 master's monitor checks the order of bursts that meet
+(Anchoveta-OSEM Interface Specification, section 7.6). A burst is contended when AWVALID and ARVALID are
 both high in the cycle its address is taken. The first contended burst after
 reset must be the write, and a contended burst that follows a contended burst
 must be of the other kind. After an uncontended burst the next contended one is
@@ -112,7 +112,7 @@ with ``+gap_pct=0``.
 
 The script watches every reset. From the edge at which ``aresetn`` is seen low
 up to and including the third edge after it rises, which samples the first
-cycle out of reset, every ready input of the testbench must be low. At that
+cycle out of reset, every ready output of the block must be low. At that
 third edge the valid of every port is recorded for ``first_offer``.
 
 3 Running
