@@ -443,7 +443,7 @@ def prove(row, spec, clean, copy):
                    "opt_clean", "rename -top %s" % side, "design -stash %s" % side]
     script += ["design -copy-from %s -as %s %s" % (side, side, side) for side in ("gold", "gate")]
     # The mutated nets differ by construction, so they are not paired by name
-    for side in ("gold", "gate"):
+    for side in ("gold", "gate") if nets else ():
         script += ["rename -hide " + " ".join("%s/w:%s" % (side, net) for net in nets.split("+"))]
     script += ["equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple -seq 2",
                "equiv_induct", "equiv_status -assert"]
