@@ -32,7 +32,7 @@ those of the interface specification, section 6.
    ao_setup_window    win\_          TOF window clip and step range
    ao_setup_record    rec\_          start positions, TOF argument, ray record
    ao_setup_carry     cb\_           circular buffer of carried fields
-   ao_setup_mul       mul\_          two-stage multiply in four pieces
+   ao_setup_mul       mul\_          three-stage multiply from unsigned pieces
    ao_control         ctl\_          state machine, barrier, dispatch, drain
    ao_lane            lan\_          slots, step order, ratio offer, lane idle
    ao_stepper         stp\_          one Joseph stepper (forward or backward)
@@ -156,8 +156,8 @@ Table write bus (from ao_regs, also to the lanes): ``reg_tbl_wr``,
 ``reg_tbl_sel`` (AO_TBL_*), ``reg_tbl_addr`` (10 bits, entry index),
 ``reg_tbl_data`` (32 bits).
 
-The setup pipeline has 38 stages, counted from the cycle after the second
-table read, and the record enters the output FIFO at the end of stage 38. It
+The setup pipeline has 43 stages, counted from the cycle after the second
+table read, and the record enters the output FIFO at the end of stage 43. It
 is split into the units below. ``ao_setup`` holds the intake and credits, the
 stage valids, the carried-field buffers and the output FIFO, and wires the
 units together.
@@ -171,46 +171,50 @@ units together.
    ao_setup_axis      2 to 4     differences, dominant axis, renaming, norm() of
                                  the direction, midpoint, TOF center
    ao_setup_recip     5 to 18    recip() of the direction, K factors for the clip
-   ao_setup_clip      17 to 26   slopes sv, sw and the field-of-view plane range
-   ao_setup_length    20 to 25   length factor L and its inverse from the slopes
-   ao_setup_window    26 to 32   TOF window clip, step range, empty test
-   ao_setup_record    33 to 38   start positions, TOF argument and step, record
+   ao_setup_clip      17 to 27   slopes sv, sw and the field-of-view plane range
+   ao_setup_length    21 to 27   length factor L and its inverse from the slopes
+   ao_setup_window    28 to 35   TOF window clip, step range, empty test
+   ao_setup_record    36 to 43   start positions, TOF argument and step, record
    ================== ========== ===============================================
 
 Each unit's ports carry the stage at which they are valid as their suffix.
 Fields that are produced early and used later are not shifted down the
 pipeline. They are written once an event into a circular buffer
 (``ao_setup_carry``) at the slot of the buffer's write pointer, and that slot
-travels with the event's valid to every stage that reads the buffer. Events
+travels with the event's valid to every stage that reads the buffer. A read
+is registered, so the field is used in the stage after the read. Events
 enter at most every second cycle, so a buffer written into stage W and read
-last at stage R needs (R - W + 1) / 2 entries, rounded up. The
-buffers are listed in the next table.
+last at stage R needs (R - W + 1) / 2 entries, rounded up. The buffers are
+listed in the next table.
 
 .. table:: Setup carried-field buffers
 
    ============= ======= ============= ======= =====================================
    Buffer        Written Read at       Entries Fields
    ============= ======= ============= ======= =====================================
-   early         5       16            6       norm(\|du\|), xv, xw, NV, NW
+   early         5       15            6       norm(\|du\|), xv, xw, NV, NW
    flips         5       21            11      direction flips of v and w
    zeros         5       23            11      dv and dw zero
-   center        5       25            11      NU - 1, signed TOF center
-   plane         5       16, 35        17      va, wa
-   ua            5       21, 32        17      ua
-   um2           5       27, 32        17      2 ua + du
-   neg           5       32            17      du negative
-   empty         5       31            17      degenerate direction
-   tof_c         5       35            17      TOF center
-   tail          5       38            17      marker flags, mult, add, axis
-   slope         20      33, 38        10      sv, sw
-   length        26      33, 38        7       L
+   nu            5       25            11      NU - 1
+   tof_cn        5       26            11      signed TOF center
+   plane         5       15, 38        19      va, wa
+   ua            5       21, 34        19      ua
+   um2           5       29, 34        19      2 ua + du
+   neg           5       34            19      du negative
+   empty         5       33            19      degenerate direction
+   tof_c         5       38            19      TOF center
+   tail          5       42            19      marker flags, mult, add, axis
+   slope         21      35, 42        11      sv, sw
+   length        28      35, 42        8       L
    ============= ======= ============= ======= =====================================
 
 No stage holds more than one level of multiplication or one carry chain.
-Products wider than about 16 x 16 bits are formed by ``ao_setup_mul``, which
-cuts each signed operand into an unsigned low half and a signed high half,
-registers the four piece products, and adds them in the next stage. The
-low-low and high-high pieces do not overlap and are joined without an adder.
+Products wider than about 16 x 16 bits are formed by ``ao_setup_mul`` in three
+stages. It cuts each signed operand into low and high halves and multiplies
+the unsigned pieces, so that no multiplier sees a sign extension. A negative
+operand instead subtracts the other operand from the upper half of the
+product. The second stage adds the pieces into the low and high halves of
+a x b, and the third stage joins the halves.
 
 4.3 Control
 -----------

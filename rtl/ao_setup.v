@@ -90,16 +90,17 @@ module ao_setup #(
   localparam integer FIFO_AW = 5;
   localparam integer FIFO_W = AO_REC_W + 2;
   localparam integer CREDIT_W = FIFO_AW + 1;
-  localparam integer LAST = 38;
+  localparam integer LAST = 43;
 
   // Carried fields live in circular buffers written once an event. Events
   // are at least two cycles apart, so a buffer read last at stage R after a
-  // write into stage W needs (R - W + 1) / 2 entries, rounded up.
+  // write into stage W needs (R - W + 1) / 2 entries, rounded up. Every read
+  // is registered into the stage after it.
   localparam integer EARLY_DEPTH = 6;
   localparam integer MID_DEPTH = 11;
-  localparam integer LONG_DEPTH = 17;
-  localparam integer SLOPE_DEPTH = 10;
-  localparam integer LENGTH_DEPTH = 7;
+  localparam integer LONG_DEPTH = 19;
+  localparam integer SLOPE_DEPTH = 11;
+  localparam integer LENGTH_DEPTH = 8;
   localparam integer EARLY_SLOT_W = 3;
   localparam integer MID_SLOT_W = 4;
   localparam integer LONG_SLOT_W = 5;
@@ -109,7 +110,6 @@ module ao_setup #(
   localparam integer EARLY_W = MW + EW + 2 * (DW + 1) + 2 * PW;
   localparam integer PLANE_W = 2 * CW;
   localparam integer TAIL_W = 2 + AO_MULT_W + AO_ADD_W + 2;
-  localparam integer CENTER_W = PW + TOF_C_W + 1;
 
   wire tof_on = (SENS == 0) && reg_tof_en;
 
@@ -311,15 +311,15 @@ module ao_setup #(
   reg [LONG_SLOT_W-1:0] long_ptr;
   reg [SLOPE_SLOT_W-1:0] slope_ptr;
   reg [LENGTH_SLOT_W-1:0] length_ptr;
-  reg [EARLY_SLOT_W-1:0] early_slot[5:16];
-  reg [MID_SLOT_W-1:0] mid_slot[5:25];
-  reg [LONG_SLOT_W-1:0] long_slot[5:LAST];
-  reg [SLOPE_SLOT_W-1:0] slope_slot[20:LAST];
-  reg [LENGTH_SLOT_W-1:0] length_slot[26:LAST];
+  reg [EARLY_SLOT_W-1:0] early_slot[5:15];
+  reg [MID_SLOT_W-1:0] mid_slot[5:26];
+  reg [LONG_SLOT_W-1:0] long_slot[5:LAST-1];
+  reg [SLOPE_SLOT_W-1:0] slope_slot[21:LAST-1];
+  reg [LENGTH_SLOT_W-1:0] length_slot[28:LAST-1];
 
   wire carry_write = valid_s[4];
-  wire slope_write = valid_s[19];
-  wire length_write = valid_s[25];
+  wire slope_write = valid_s[20];
+  wire length_write = valid_s[27];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,20 +353,31 @@ module ao_setup #(
     early_slot[5]   <= early_ptr;
     mid_slot[5]     <= mid_ptr;
     long_slot[5]    <= long_ptr;
-    slope_slot[20]  <= slope_ptr;
-    length_slot[26] <= length_ptr;
-    for (stage = 6; stage <= 16; stage = stage + 1) early_slot[stage] <= early_slot[stage-1];
-    for (stage = 6; stage <= 25; stage = stage + 1) mid_slot[stage] <= mid_slot[stage-1];
-    for (stage = 6; stage <= LAST; stage = stage + 1) long_slot[stage] <= long_slot[stage-1];
-    for (stage = 21; stage <= LAST; stage = stage + 1) slope_slot[stage] <= slope_slot[stage-1];
-    for (stage = 27; stage <= LAST; stage = stage + 1) length_slot[stage] <= length_slot[stage-1];
+    slope_slot[21]  <= slope_ptr;
+    length_slot[28] <= length_ptr;
+    for (stage = 6; stage <= 15; stage = stage + 1) early_slot[stage] <= early_slot[stage-1];
+    for (stage = 6; stage <= 26; stage = stage + 1) mid_slot[stage] <= mid_slot[stage-1];
+    for (stage = 6; stage <= LAST - 1; stage = stage + 1) long_slot[stage] <= long_slot[stage-1];
+    for (stage = 22; stage <= LAST - 1; stage = stage + 1) slope_slot[stage] <= slope_slot[stage-1];
+    for (stage = 29; stage <= LAST - 1; stage = stage + 1)
+    length_slot[stage] <= length_slot[stage-1];
   end
 
   // ===========================================================================
   // Carried fields
   // ===========================================================================
-  // Read at stage 16
-  wire [EARLY_W-1:0] early_s16;
+  wire [EARLY_W-1:0] early_read;
+  wire [1:0] flips_read;
+  wire [1:0] zeros_read;
+  wire [PW-1:0] nu_last_read;
+  wire [TOF_C_W:0] tof_cn_read;
+  wire [2*PLANE_W-1:0] plane_reads;
+  wire [2*CW-1:0] ua_reads;
+  wire [2*UM2_W-1:0] um2_reads;
+  wire neg_read;
+  wire early_empty_read;
+  wire [TOF_C_W-1:0] tof_c_read;
+  wire [TAIL_W-1:0] tail_read;
 
   ao_setup_carry #(
       .WIDTH(EARLY_W),
@@ -377,21 +388,9 @@ module ao_setup #(
       .cb_wr_en  (carry_write),
       .cb_wr_slot(early_ptr),
       .cb_wr_data({du_mant_s4, du_exp_s4, xv_s4, xw_s4, nv_s4, nw_s4}),
-      .cb_rd_slot(early_slot[16]),
-      .cb_rd_data(early_s16)
+      .cb_rd_slot(early_slot[15]),
+      .cb_rd_data(early_read)
   );
-
-  wire [MW-1:0] du_mant_s16 = early_s16[EARLY_W-1-:MW];
-  wire [EW-1:0] du_exp_s16 = early_s16[EARLY_W-MW-1-:EW];
-  wire [DW:0] xv_s16 = early_s16[2*PW+2*(DW+1)-1-:DW+1];
-  wire [DW:0] xw_s16 = early_s16[2*PW+DW:2*PW];
-  wire [PW-1:0] nv_s16 = early_s16[2*PW-1:PW];
-  wire [PW-1:0] nw_s16 = early_s16[PW-1:0];
-
-  // Read at stages 21, 23 and 25
-  wire [1:0] flips_s21;
-  wire [1:0] zeros_s23;
-  wire [CENTER_W-1:0] center_s25;
 
   ao_setup_carry #(
       .WIDTH(2),
@@ -403,7 +402,7 @@ module ao_setup #(
       .cb_wr_slot(mid_ptr),
       .cb_wr_data({flip_v_s4, flip_w_s4}),
       .cb_rd_slot(mid_slot[21]),
-      .cb_rd_data(flips_s21)
+      .cb_rd_data(flips_read)
   );
 
   ao_setup_carry #(
@@ -416,33 +415,34 @@ module ao_setup #(
       .cb_wr_slot(mid_ptr),
       .cb_wr_data({dv_zero_s4, dw_zero_s4}),
       .cb_rd_slot(mid_slot[23]),
-      .cb_rd_data(zeros_s23)
+      .cb_rd_data(zeros_read)
   );
 
   ao_setup_carry #(
-      .WIDTH(CENTER_W),
+      .WIDTH(PW),
       .DEPTH(MID_DEPTH),
       .READS(1)
-  ) u_carry_center (
+  ) u_carry_nu (
       .clk       (clk),
       .cb_wr_en  (carry_write),
       .cb_wr_slot(mid_ptr),
-      .cb_wr_data({nu_last_s4, tof_cn_s4}),
+      .cb_wr_data(nu_last_s4),
       .cb_rd_slot(mid_slot[25]),
-      .cb_rd_data(center_s25)
+      .cb_rd_data(nu_last_read)
   );
 
-  wire [PW-1:0] nu_last_s25 = center_s25[CENTER_W-1-:PW];
-  wire [TOF_C_W:0] tof_cn_s25 = center_s25[TOF_C_W:0];
-
-  // Read from stage 16 to the end
-  wire [2*PLANE_W-1:0] plane_reads;
-  wire [2*CW-1:0] ua_reads;
-  wire [2*UM2_W-1:0] um2_reads;
-  wire neg_s32;
-  wire early_empty_s31;
-  wire [TOF_C_W-1:0] tof_c_s35;
-  wire [TAIL_W-1:0] tail_s38;
+  ao_setup_carry #(
+      .WIDTH(TOF_C_W + 1),
+      .DEPTH(MID_DEPTH),
+      .READS(1)
+  ) u_carry_tof_cn (
+      .clk       (clk),
+      .cb_wr_en  (carry_write),
+      .cb_wr_slot(mid_ptr),
+      .cb_wr_data(tof_cn_s4),
+      .cb_rd_slot(mid_slot[26]),
+      .cb_rd_data(tof_cn_read)
+  );
 
   ao_setup_carry #(
       .WIDTH(PLANE_W),
@@ -453,7 +453,7 @@ module ao_setup #(
       .cb_wr_en  (carry_write),
       .cb_wr_slot(long_ptr),
       .cb_wr_data({va_s4, wa_s4}),
-      .cb_rd_slot({long_slot[35], long_slot[16]}),
+      .cb_rd_slot({long_slot[38], long_slot[15]}),
       .cb_rd_data(plane_reads)
   );
 
@@ -466,7 +466,7 @@ module ao_setup #(
       .cb_wr_en  (carry_write),
       .cb_wr_slot(long_ptr),
       .cb_wr_data(ua_s4),
-      .cb_rd_slot({long_slot[32], long_slot[21]}),
+      .cb_rd_slot({long_slot[34], long_slot[21]}),
       .cb_rd_data(ua_reads)
   );
 
@@ -479,7 +479,7 @@ module ao_setup #(
       .cb_wr_en  (carry_write),
       .cb_wr_slot(long_ptr),
       .cb_wr_data(um2_s4),
-      .cb_rd_slot({long_slot[32], long_slot[27]}),
+      .cb_rd_slot({long_slot[34], long_slot[29]}),
       .cb_rd_data(um2_reads)
   );
 
@@ -492,8 +492,8 @@ module ao_setup #(
       .cb_wr_en  (carry_write),
       .cb_wr_slot(long_ptr),
       .cb_wr_data(neg_s4),
-      .cb_rd_slot(long_slot[32]),
-      .cb_rd_data(neg_s32)
+      .cb_rd_slot(long_slot[34]),
+      .cb_rd_data(neg_read)
   );
 
   ao_setup_carry #(
@@ -505,8 +505,8 @@ module ao_setup #(
       .cb_wr_en  (carry_write),
       .cb_wr_slot(long_ptr),
       .cb_wr_data(early_empty_s4),
-      .cb_rd_slot(long_slot[31]),
-      .cb_rd_data(early_empty_s31)
+      .cb_rd_slot(long_slot[33]),
+      .cb_rd_data(early_empty_read)
   );
 
   ao_setup_carry #(
@@ -518,8 +518,8 @@ module ao_setup #(
       .cb_wr_en  (carry_write),
       .cb_wr_slot(long_ptr),
       .cb_wr_data(tof_c_s4),
-      .cb_rd_slot(long_slot[35]),
-      .cb_rd_data(tof_c_s35)
+      .cb_rd_slot(long_slot[38]),
+      .cb_rd_data(tof_c_read)
   );
 
   ao_setup_carry #(
@@ -531,23 +531,60 @@ module ao_setup #(
       .cb_wr_en  (carry_write),
       .cb_wr_slot(long_ptr),
       .cb_wr_data({marker_s4, marker_bad_s4, mult_s4, add_s4, axis_s4}),
-      .cb_rd_slot(long_slot[LAST]),
-      .cb_rd_data(tail_s38)
+      .cb_rd_slot(long_slot[LAST-1]),
+      .cb_rd_data(tail_read)
   );
 
-  wire [CW-1:0] va_s16 = plane_reads[PLANE_W-1:CW];
-  wire [CW-1:0] wa_s16 = plane_reads[CW-1:0];
-  wire [CW-1:0] va_s35 = plane_reads[2*PLANE_W-1-:CW];
-  wire [CW-1:0] wa_s35 = plane_reads[PLANE_W+CW-1:PLANE_W];
-  wire [CW-1:0] ua_s21 = ua_reads[CW-1:0];
-  wire [CW-1:0] ua_s32 = ua_reads[2*CW-1:CW];
-  wire [UM2_W-1:0] um2_s27 = um2_reads[UM2_W-1:0];
-  wire [UM2_W-1:0] um2_s32 = um2_reads[2*UM2_W-1:UM2_W];
-  wire marker_s38 = tail_s38[TAIL_W-1];
-  wire marker_bad_s38 = tail_s38[TAIL_W-2];
-  wire [AO_MULT_W-1:0] mult_s38 = tail_s38[TAIL_W-3-:AO_MULT_W];
-  wire [AO_ADD_W-1:0] add_s38 = tail_s38[AO_ADD_W+1:2];
-  wire [1:0] axis_s38 = tail_s38[1:0];
+  // Read registers
+  reg [EARLY_W-1:0] early_s16;
+  reg [CW-1:0] va_s16;
+  reg [CW-1:0] wa_s16;
+  reg [1:0] flips_s22;
+  reg [CW-1:0] ua_s22;
+  reg [1:0] zeros_s24;
+  reg [PW-1:0] nu_last_s26;
+  reg [TOF_C_W:0] tof_cn_s27;
+  reg [UM2_W-1:0] um2_s30;
+  reg early_empty_s34;
+  reg [CW-1:0] ua_s35;
+  reg [UM2_W-1:0] um2_s35;
+  reg neg_s35;
+  reg [CW-1:0] va_s39;
+  reg [CW-1:0] wa_s39;
+  reg [TOF_C_W-1:0] tof_c_s39;
+  reg [TAIL_W-1:0] tail_s43;
+
+  always @(posedge clk) begin
+    early_s16       <= early_read;
+    va_s16          <= plane_reads[PLANE_W-1:CW];
+    wa_s16          <= plane_reads[CW-1:0];
+    flips_s22       <= flips_read;
+    ua_s22          <= ua_reads[CW-1:0];
+    zeros_s24       <= zeros_read;
+    nu_last_s26     <= nu_last_read;
+    tof_cn_s27      <= tof_cn_read;
+    um2_s30         <= um2_reads[UM2_W-1:0];
+    early_empty_s34 <= early_empty_read;
+    ua_s35          <= ua_reads[2*CW-1:CW];
+    um2_s35         <= um2_reads[2*UM2_W-1:UM2_W];
+    neg_s35         <= neg_read;
+    va_s39          <= plane_reads[2*PLANE_W-1-:CW];
+    wa_s39          <= plane_reads[PLANE_W+CW-1:PLANE_W];
+    tof_c_s39       <= tof_c_read;
+    tail_s43        <= tail_read;
+  end
+
+  wire [MW-1:0] du_mant_s16 = early_s16[EARLY_W-1-:MW];
+  wire [EW-1:0] du_exp_s16 = early_s16[EARLY_W-MW-1-:EW];
+  wire [DW:0] xv_s16 = early_s16[2*PW+2*(DW+1)-1-:DW+1];
+  wire [DW:0] xw_s16 = early_s16[2*PW+DW:2*PW];
+  wire [PW-1:0] nv_s16 = early_s16[2*PW-1:PW];
+  wire [PW-1:0] nw_s16 = early_s16[PW-1:0];
+  wire marker_s43 = tail_s43[TAIL_W-1];
+  wire marker_bad_s43 = tail_s43[TAIL_W-2];
+  wire [AO_MULT_W-1:0] mult_s43 = tail_s43[TAIL_W-3-:AO_MULT_W];
+  wire [AO_ADD_W-1:0] add_s43 = tail_s43[AO_ADD_W+1:2];
+  wire [1:0] axis_s43 = tail_s43[1:0];
 
   // ===========================================================================
   // Reciprocals, stages 5 to 18
@@ -578,12 +615,12 @@ module ao_setup #(
   );
 
   // ===========================================================================
-  // Slopes and field-of-view clip, stages 17 to 26
+  // Slopes and field-of-view clip, stages 17 to 27
   // ===========================================================================
-  wire [SW-1:0] sv_s19;
-  wire [SW-1:0] sw_s19;
-  wire [BW-1:0] fov_lo_s26;
-  wire [BW-1:0] fov_hi_s26;
+  wire [SW-1:0] sv_s20;
+  wire [SW-1:0] sw_s20;
+  wire [BW-1:0] fov_lo_s27;
+  wire [BW-1:0] fov_hi_s27;
 
   ao_setup_clip u_clip (
       .clk             (clk),
@@ -599,30 +636,30 @@ module ao_setup #(
       .clp_kv_exp_s18  (kv_exp_s18),
       .clp_kw_mant_s18 (kw_mant_s18),
       .clp_kw_exp_s18  (kw_exp_s18),
-      .clp_ua_s21      (ua_s21),
-      .clp_flip_v_s21  (flips_s21[1]),
-      .clp_flip_w_s21  (flips_s21[0]),
-      .clp_zero_v_s23  (zeros_s23[1]),
-      .clp_zero_w_s23  (zeros_s23[0]),
-      .clp_nu_last_s25 (nu_last_s25),
-      .clp_sv_s19      (sv_s19),
-      .clp_sw_s19      (sw_s19),
-      .clp_fov_lo_s26  (fov_lo_s26),
-      .clp_fov_hi_s26  (fov_hi_s26)
+      .clp_ua_s22      (ua_s22),
+      .clp_flip_v_s22  (flips_s22[1]),
+      .clp_flip_w_s22  (flips_s22[0]),
+      .clp_zero_v_s24  (zeros_s24[1]),
+      .clp_zero_w_s24  (zeros_s24[0]),
+      .clp_nu_last_s26 (nu_last_s26),
+      .clp_sv_s20      (sv_s20),
+      .clp_sw_s20      (sw_s20),
+      .clp_fov_lo_s27  (fov_lo_s27),
+      .clp_fov_hi_s27  (fov_hi_s27)
   );
 
   // ===========================================================================
-  // Length factor, stages 20 to 25
+  // Length factor, stages 21 to 27
   // ===========================================================================
-  wire [AO_LEN_W-1:0] len_s25;
-  wire [AO_LEN_W-1:0] ilen_s25;
+  wire [AO_LEN_W-1:0] len_s27;
+  wire [AO_LEN_W-1:0] ilen_s27;
 
   ao_setup_length u_length (
       .clk         (clk),
-      .len_sv_s19  (sv_s19),
-      .len_sw_s19  (sw_s19),
-      .len_len_s25 (len_s25),
-      .len_ilen_s25(ilen_s25)
+      .len_sv_s20  (sv_s20),
+      .len_sw_s20  (sw_s20),
+      .len_len_s27 (len_s27),
+      .len_ilen_s27(ilen_s27)
   );
 
   // Slopes and L wait here for the range.
@@ -637,8 +674,8 @@ module ao_setup #(
       .clk       (clk),
       .cb_wr_en  (slope_write),
       .cb_wr_slot(slope_ptr),
-      .cb_wr_data({sv_s19, sw_s19}),
-      .cb_rd_slot({slope_slot[LAST], slope_slot[33]}),
+      .cb_wr_data({sv_s20, sw_s20}),
+      .cb_rd_slot({slope_slot[LAST-1], slope_slot[35]}),
       .cb_rd_data(slope_reads)
   );
 
@@ -650,80 +687,89 @@ module ao_setup #(
       .clk       (clk),
       .cb_wr_en  (length_write),
       .cb_wr_slot(length_ptr),
-      .cb_wr_data(len_s25),
-      .cb_rd_slot({length_slot[LAST], length_slot[33]}),
+      .cb_wr_data(len_s27),
+      .cb_rd_slot({length_slot[LAST-1], length_slot[35]}),
       .cb_rd_data(length_reads)
   );
 
-  wire [SW-1:0] sv_s33 = slope_reads[2*SW-1:SW];
-  wire [SW-1:0] sw_s33 = slope_reads[SW-1:0];
-  wire [SW-1:0] sv_s38 = slope_reads[4*SW-1:3*SW];
-  wire [SW-1:0] sw_s38 = slope_reads[3*SW-1:2*SW];
-  wire [AO_LEN_W-1:0] len_s33 = length_reads[AO_LEN_W-1:0];
-  wire [AO_LEN_W-1:0] len_s38 = length_reads[2*AO_LEN_W-1:AO_LEN_W];
+  reg [SW-1:0] sv_s36;
+  reg [SW-1:0] sw_s36;
+  reg [SW-1:0] sv_s43;
+  reg [SW-1:0] sw_s43;
+  reg [AO_LEN_W-1:0] len_s36;
+  reg [AO_LEN_W-1:0] len_s43;
+
+  always @(posedge clk) begin
+    sv_s36  <= slope_reads[2*SW-1:SW];
+    sw_s36  <= slope_reads[SW-1:0];
+    sv_s43  <= slope_reads[4*SW-1:3*SW];
+    sw_s43  <= slope_reads[3*SW-1:2*SW];
+    len_s36 <= length_reads[AO_LEN_W-1:0];
+    len_s43 <= length_reads[2*AO_LEN_W-1:AO_LEN_W];
+  end
 
   // ===========================================================================
-  // TOF window clip and step range, stages 26 to 32
+  // TOF window clip and step range, stages 28 to 35
   // ===========================================================================
-  wire empty_s32;
-  wire [PW-1:0] start_s32;
-  wire [PW-1:0] steps_s32;
+  wire empty_s35;
+  wire [PW-1:0] start_s35;
+  wire [PW-1:0] steps_s35;
 
   ao_setup_window u_window (
       .clk                (clk),
       .win_tof_on         (tof_on),
       .reg_tof_window     (reg_tof_window),
-      .win_tof_cn_s25     (tof_cn_s25),
-      .win_ilen_s25       (ilen_s25),
-      .win_um2_s27        (um2_s27),
-      .win_fov_lo_s26     (fov_lo_s26),
-      .win_fov_hi_s26     (fov_hi_s26),
-      .win_early_empty_s31(early_empty_s31),
-      .win_empty_s32      (empty_s32),
-      .win_start_s32      (start_s32),
-      .win_steps_s32      (steps_s32)
+      .win_tof_cn_s27     (tof_cn_s27),
+      .win_ilen_s27       (ilen_s27),
+      .win_um2_s30        (um2_s30),
+      .win_fov_lo_s27     (fov_lo_s27),
+      .win_fov_hi_s27     (fov_hi_s27),
+      .win_early_empty_s34(early_empty_s34),
+      .win_empty_s35      (empty_s35),
+      .win_start_s35      (start_s35),
+      .win_steps_s35      (steps_s35)
   );
 
   // ===========================================================================
-  // Start positions, TOF argument and record, stages 33 to 38
+  // Start positions, TOF argument and record, stages 36 to 43
   // ===========================================================================
-  wire empty_s38;
-  wire [AO_REC_W-1:0] record_s38;
+  wire empty_s43;
+  wire [AO_REC_W-1:0] record_s43;
 
   ao_setup_record u_record (
       .clk           (clk),
       .rec_tof_on    (tof_on),
       .reg_tof_scale (reg_tof_scale),
-      .rec_empty_s32 (empty_s32),
-      .rec_start_s32 (start_s32),
-      .rec_steps_s32 (steps_s32),
-      .rec_ua_s32    (ua_s32),
-      .rec_um2_s32   (um2_s32),
-      .rec_neg_s32   (neg_s32),
-      .rec_sv_s33    (sv_s33),
-      .rec_sw_s33    (sw_s33),
-      .rec_len_s33   (len_s33),
-      .rec_va_s35    (va_s35),
-      .rec_wa_s35    (wa_s35),
-      .rec_tof_c_s35 (tof_c_s35),
-      .rec_axis_s38  (axis_s38),
-      .rec_sv_s38    (sv_s38),
-      .rec_sw_s38    (sw_s38),
-      .rec_mult_s38  (mult_s38),
-      .rec_add_s38   (add_s38),
-      .rec_len_s38   (len_s38),
-      .rec_empty_s38 (empty_s38),
-      .rec_record_s38(record_s38)
+      .rec_empty_s35 (empty_s35),
+      .rec_start_s35 (start_s35),
+      .rec_steps_s35 (steps_s35),
+      .rec_ua_s35    (ua_s35),
+      .rec_um2_s35   (um2_s35),
+      .rec_neg_s35   (neg_s35),
+      .rec_sv_s36    (sv_s36),
+      .rec_sw_s36    (sw_s36),
+      .rec_len_s36   (len_s36),
+      .rec_va_s39    (va_s39),
+      .rec_wa_s39    (wa_s39),
+      .rec_tof_c_s39 (tof_c_s39),
+      .rec_axis_s43  (axis_s43),
+      .rec_sv_s43    (sv_s43),
+      .rec_sw_s43    (sw_s43),
+      .rec_mult_s43  (mult_s43),
+      .rec_add_s43   (add_s43),
+      .rec_len_s43   (len_s43),
+      .rec_empty_s43 (empty_s43),
+      .rec_record_s43(record_s43)
   );
 
   wire pipe_out = valid_s[LAST];
-  wire fifo_push = pipe_out && (marker_s38 || !empty_s38);
-  assign drop = pipe_out && !marker_s38 && empty_s38;
+  wire fifo_push = pipe_out && (marker_s43 || !empty_s43);
+  assign drop = pipe_out && !marker_s43 && empty_s43;
   assign set_empty_pulse = drop;
 
   // Markers carry no record. It is zeroed to keep table contents out of it.
   wire [FIFO_W-1:0] fifo_wr_data = {
-    marker_s38, marker_bad_s38, marker_s38 ? {AO_REC_W{1'b0}} : record_s38
+    marker_s43, marker_bad_s43, marker_s43 ? {AO_REC_W{1'b0}} : record_s43
   };
 
   // ===========================================================================

@@ -126,7 +126,6 @@ module ao_setup_axis #(
   reg [CW-1:0] xa_s2;
   reg [CW-1:0] ya_s2;
   reg [CW-1:0] za_s2;
-  reg [TOF_BIN_W-1:0] tof_s2;
 
   always @(posedge clk) begin
     dx_s2  <= dx_fwd;
@@ -138,7 +137,6 @@ module ao_setup_axis #(
     xa_s2  <= dir_xa_s1;
     ya_s2  <= dir_ya_s1;
     za_s2  <= dir_za_s1;
-    tof_s2 <= dir_tof_s1;
   end
 
   // ===========================================================================
@@ -288,7 +286,7 @@ module ao_setup_axis #(
     nw_s4      <= nw_s3;
   end
 
-  // TOF center, stages 3 to 4
+  // TOF center, stages 2 to 4
   wire [TOF_C_W:0] tof_product_s4;
 
   ao_setup_mul #(
@@ -296,7 +294,7 @@ module ao_setup_axis #(
       .B_W(AO_TOFREG_W + 1)
   ) u_mul_tof_c (
       .clk        (clk),
-      .mul_a      (tof_s2),
+      .mul_a      (dir_tof_s1),
       .mul_b      ({1'b0, reg_tof_bin}),
       .mul_product(tof_product_s4)
   );

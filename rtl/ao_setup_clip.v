@@ -15,16 +15,16 @@ module ao_setup_clip (
     clp_kv_exp_s18,
     clp_kw_mant_s18,
     clp_kw_exp_s18,
-    clp_ua_s21,
-    clp_flip_v_s21,
-    clp_flip_w_s21,
-    clp_zero_v_s23,
-    clp_zero_w_s23,
-    clp_nu_last_s25,
-    clp_sv_s19,
-    clp_sw_s19,
-    clp_fov_lo_s26,
-    clp_fov_hi_s26
+    clp_ua_s22,
+    clp_flip_v_s22,
+    clp_flip_w_s22,
+    clp_zero_v_s24,
+    clp_zero_w_s24,
+    clp_nu_last_s26,
+    clp_sv_s20,
+    clp_sw_s20,
+    clp_fov_lo_s27,
+    clp_fov_hi_s27
 );
 
   // Most of the shared constants go unused here.
@@ -74,16 +74,16 @@ module ao_setup_clip (
   input [EW-1:0] clp_kv_exp_s18;
   input [MW-1:0] clp_kw_mant_s18;
   input [EW-1:0] clp_kw_exp_s18;
-  input [CW-1:0] clp_ua_s21;
-  input clp_flip_v_s21;
-  input clp_flip_w_s21;
-  input clp_zero_v_s23;
-  input clp_zero_w_s23;
-  input [PW-1:0] clp_nu_last_s25;
-  output [AO_SLOPE_W-1:0] clp_sv_s19;
-  output [AO_SLOPE_W-1:0] clp_sw_s19;
-  output [BW-1:0] clp_fov_lo_s26;
-  output [BW-1:0] clp_fov_hi_s26;
+  input [CW-1:0] clp_ua_s22;
+  input clp_flip_v_s22;
+  input clp_flip_w_s22;
+  input clp_zero_v_s24;
+  input clp_zero_w_s24;
+  input [PW-1:0] clp_nu_last_s26;
+  output [AO_SLOPE_W-1:0] clp_sv_s20;
+  output [AO_SLOPE_W-1:0] clp_sw_s20;
+  output [BW-1:0] clp_fov_lo_s27;
+  output [BW-1:0] clp_fov_hi_s27;
 
   // ===========================================================================
   // Helpers
@@ -148,10 +148,10 @@ module ao_setup_clip (
   endfunction
 
   // ===========================================================================
-  // Stages 17 to 19: slopes sv, sw
+  // Stages 17 to 20: slopes sv, sw
   // ===========================================================================
-  wire [SLOPE_PROD_W-1:0] sv_prod_s18;
-  wire [SLOPE_PROD_W-1:0] sw_prod_s18;
+  wire [SLOPE_PROD_W-1:0] sv_prod_s19;
+  wire [SLOPE_PROD_W-1:0] sw_prod_s19;
 
   ao_setup_mul #(
       .A_W(XC_W),
@@ -160,7 +160,7 @@ module ao_setup_clip (
       .clk        (clk),
       .mul_a      (clp_xv_s16),
       .mul_b      ({1'b0, clp_rdu_mant_s16}),
-      .mul_product(sv_prod_s18)
+      .mul_product(sv_prod_s19)
   );
 
   ao_setup_mul #(
@@ -170,37 +170,39 @@ module ao_setup_clip (
       .clk        (clk),
       .mul_a      (clp_xw_s16),
       .mul_b      ({1'b0, clp_rdu_mant_s16}),
-      .mul_product(sw_prod_s18)
+      .mul_product(sw_prod_s19)
   );
 
   reg signed [EW-1:0] slope_shift_s17;
   reg signed [EW-1:0] slope_shift_s18;
-  reg signed [AO_SLOPE_W-1:0] sv_s19;
-  reg signed [AO_SLOPE_W-1:0] sw_s19;
+  reg signed [EW-1:0] slope_shift_s19;
+  reg signed [AO_SLOPE_W-1:0] sv_s20;
+  reg signed [AO_SLOPE_W-1:0] sw_s20;
 
   wire signed [SHIFT_W-1:0] sv_prod_wide = $signed(
-      {{(SHIFT_W - SLOPE_PROD_W) {sv_prod_s18[SLOPE_PROD_W-1]}}, sv_prod_s18}
+      {{(SHIFT_W - SLOPE_PROD_W) {sv_prod_s19[SLOPE_PROD_W-1]}}, sv_prod_s19}
   );
   wire signed [SHIFT_W-1:0] sw_prod_wide = $signed(
-      {{(SHIFT_W - SLOPE_PROD_W) {sw_prod_s18[SLOPE_PROD_W-1]}}, sw_prod_s18}
+      {{(SHIFT_W - SLOPE_PROD_W) {sw_prod_s19[SLOPE_PROD_W-1]}}, sw_prod_s19}
   );
 
-  wire signed [SHIFT_W-1:0] sv_scaled = scale_shift(sv_prod_wide, slope_shift_s18);
-  wire signed [SHIFT_W-1:0] sw_scaled = scale_shift(sw_prod_wide, slope_shift_s18);
+  wire signed [SHIFT_W-1:0] sv_scaled = scale_shift(sv_prod_wide, slope_shift_s19);
+  wire signed [SHIFT_W-1:0] sw_scaled = scale_shift(sw_prod_wide, slope_shift_s19);
 
   always @(posedge clk) begin
     slope_shift_s17 <= clp_rdu_exp_s16 + SLOPE_BIAS;
     slope_shift_s18 <= slope_shift_s17;
+    slope_shift_s19 <= slope_shift_s18;
 
-    sv_s19          <= sv_scaled[AO_SLOPE_W-1:0];
-    sw_s19          <= sw_scaled[AO_SLOPE_W-1:0];
+    sv_s20          <= sv_scaled[AO_SLOPE_W-1:0];
+    sw_s20          <= sw_scaled[AO_SLOPE_W-1:0];
   end
 
-  assign clp_sv_s19 = sv_s19;
-  assign clp_sw_s19 = sw_s19;
+  assign clp_sv_s20 = sv_s20;
+  assign clp_sw_s20 = sw_s20;
 
   // ===========================================================================
-  // Stages 17 to 21: plane offsets times K
+  // Stages 17 to 22: plane offsets times K
   // ===========================================================================
   wire signed [CLIP_X_W-1:0] va_wide = $signed({clp_va_s16[CW-1], clp_va_s16});
   wire signed [CLIP_X_W-1:0] wa_wide = $signed({clp_wa_s16[CW-1], clp_wa_s16});
@@ -232,10 +234,10 @@ module ao_setup_clip (
     w_last_s18  <= w_last_s17;
   end
 
-  wire [CLIP_PROD_W-1:0] v_first_prod_s20;
-  wire [CLIP_PROD_W-1:0] v_last_prod_s20;
-  wire [CLIP_PROD_W-1:0] w_first_prod_s20;
-  wire [CLIP_PROD_W-1:0] w_last_prod_s20;
+  wire [CLIP_PROD_W-1:0] v_first_prod_s21;
+  wire [CLIP_PROD_W-1:0] v_last_prod_s21;
+  wire [CLIP_PROD_W-1:0] w_first_prod_s21;
+  wire [CLIP_PROD_W-1:0] w_last_prod_s21;
 
   ao_setup_mul #(
       .A_W(CLIP_X_W),
@@ -244,7 +246,7 @@ module ao_setup_clip (
       .clk        (clk),
       .mul_a      (v_first_s18),
       .mul_b      ({1'b0, clp_kv_mant_s18}),
-      .mul_product(v_first_prod_s20)
+      .mul_product(v_first_prod_s21)
   );
 
   ao_setup_mul #(
@@ -254,7 +256,7 @@ module ao_setup_clip (
       .clk        (clk),
       .mul_a      (v_last_s18),
       .mul_b      ({1'b0, clp_kv_mant_s18}),
-      .mul_product(v_last_prod_s20)
+      .mul_product(v_last_prod_s21)
   );
 
   ao_setup_mul #(
@@ -264,7 +266,7 @@ module ao_setup_clip (
       .clk        (clk),
       .mul_a      (w_first_s18),
       .mul_b      ({1'b0, clp_kw_mant_s18}),
-      .mul_product(w_first_prod_s20)
+      .mul_product(w_first_prod_s21)
   );
 
   ao_setup_mul #(
@@ -274,7 +276,7 @@ module ao_setup_clip (
       .clk        (clk),
       .mul_a      (w_last_s18),
       .mul_b      ({1'b0, clp_kw_mant_s18}),
-      .mul_product(w_last_prod_s20)
+      .mul_product(w_last_prod_s21)
   );
 
   // Products widened to the shifter
@@ -289,70 +291,74 @@ module ao_setup_clip (
   reg signed [EW-1:0] kw_exp_s19;
   reg signed [EW-1:0] kv_exp_s20;
   reg signed [EW-1:0] kw_exp_s20;
-  reg signed [SHIFT_W-1:0] v_first_s21;
-  reg signed [SHIFT_W-1:0] v_last_s21;
-  reg signed [SHIFT_W-1:0] w_first_s21;
-  reg signed [SHIFT_W-1:0] w_last_s21;
+  reg signed [EW-1:0] kv_exp_s21;
+  reg signed [EW-1:0] kw_exp_s21;
+  reg signed [SHIFT_W-1:0] v_first_s22;
+  reg signed [SHIFT_W-1:0] v_last_s22;
+  reg signed [SHIFT_W-1:0] w_first_s22;
+  reg signed [SHIFT_W-1:0] w_last_s22;
 
   always @(posedge clk) begin
     kv_exp_s19  <= clp_kv_exp_s18;
     kw_exp_s19  <= clp_kw_exp_s18;
     kv_exp_s20  <= kv_exp_s19;
     kw_exp_s20  <= kw_exp_s19;
+    kv_exp_s21  <= kv_exp_s20;
+    kw_exp_s21  <= kw_exp_s20;
 
-    v_first_s21 <= scale_shift(clip_wide(v_first_prod_s20), kv_exp_s20);
-    v_last_s21  <= scale_shift(clip_wide(v_last_prod_s20), kv_exp_s20);
-    w_first_s21 <= scale_shift(clip_wide(w_first_prod_s20), kw_exp_s20);
-    w_last_s21  <= scale_shift(clip_wide(w_last_prod_s20), kw_exp_s20);
+    v_first_s22 <= scale_shift(clip_wide(v_first_prod_s21), kv_exp_s21);
+    v_last_s22  <= scale_shift(clip_wide(v_last_prod_s21), kv_exp_s21);
+    w_first_s22 <= scale_shift(clip_wide(w_first_prod_s21), kw_exp_s21);
+    w_last_s22  <= scale_shift(clip_wide(w_last_prod_s21), kw_exp_s21);
   end
 
   // ===========================================================================
-  // Stages 22 to 26: plane range
+  // Stages 23 to 27: plane range
   // ===========================================================================
-  reg signed  [DW-1:0] v_first_s22;
-  reg signed  [DW-1:0] v_last_s22;
-  reg signed  [DW-1:0] w_first_s22;
-  reg signed  [DW-1:0] w_last_s22;
-  reg signed  [DW-1:0] v_min_s23;
-  reg signed  [DW-1:0] v_max_s23;
-  reg signed  [DW-1:0] w_min_s23;
-  reg signed  [DW-1:0] w_max_s23;
-  reg signed  [BW-1:0] v_lo_s24;
-  reg signed  [BW-1:0] v_hi_s24;
-  reg signed  [BW-1:0] w_lo_s24;
-  reg signed  [BW-1:0] w_hi_s24;
-  reg signed  [BW-1:0] vw_lo_s25;
-  reg signed  [BW-1:0] vw_hi_s25;
-  reg signed  [BW-1:0] fov_lo_s26;
-  reg signed  [BW-1:0] fov_hi_s26;
+  reg signed  [DW-1:0] v_first_s23;
+  reg signed  [DW-1:0] v_last_s23;
+  reg signed  [DW-1:0] w_first_s23;
+  reg signed  [DW-1:0] w_last_s23;
+  reg signed  [DW-1:0] v_min_s24;
+  reg signed  [DW-1:0] v_max_s24;
+  reg signed  [DW-1:0] w_min_s24;
+  reg signed  [DW-1:0] w_max_s24;
+  reg signed  [BW-1:0] v_lo_s25;
+  reg signed  [BW-1:0] v_hi_s25;
+  reg signed  [BW-1:0] w_lo_s25;
+  reg signed  [BW-1:0] w_hi_s25;
+  reg signed  [BW-1:0] vw_lo_s26;
+  reg signed  [BW-1:0] vw_hi_s26;
+  reg signed  [BW-1:0] fov_lo_s27;
+  reg signed  [BW-1:0] fov_hi_s27;
 
-  wire signed [BW-1:0] nu_last_wide = $signed({{(BW - PW) {1'b0}}, clp_nu_last_s25});
+  wire signed [BW-1:0] nu_last_wide = $signed({{(BW - PW) {1'b0}}, clp_nu_last_s26});
 
   always @(posedge clk) begin
-    v_first_s22 <= plane_cross(v_first_s21, clp_flip_v_s21, clp_ua_s21);
-    v_last_s22  <= plane_cross(v_last_s21, clp_flip_v_s21, clp_ua_s21);
-    w_first_s22 <= plane_cross(w_first_s21, clp_flip_w_s21, clp_ua_s21);
-    w_last_s22  <= plane_cross(w_last_s21, clp_flip_w_s21, clp_ua_s21);
+    v_first_s23 <= plane_cross(v_first_s22, clp_flip_v_s22, clp_ua_s22);
+    v_last_s23  <= plane_cross(v_last_s22, clp_flip_v_s22, clp_ua_s22);
+    w_first_s23 <= plane_cross(w_first_s22, clp_flip_w_s22, clp_ua_s22);
+    w_last_s23  <= plane_cross(w_last_s22, clp_flip_w_s22, clp_ua_s22);
 
-    v_min_s23   <= (v_first_s22 < v_last_s22) ? v_first_s22 : v_last_s22;
-    v_max_s23   <= (v_first_s22 < v_last_s22) ? v_last_s22 : v_first_s22;
-    w_min_s23   <= (w_first_s22 < w_last_s22) ? w_first_s22 : w_last_s22;
-    w_max_s23   <= (w_first_s22 < w_last_s22) ? w_last_s22 : w_first_s22;
+    v_min_s24   <= (v_first_s23 < v_last_s23) ? v_first_s23 : v_last_s23;
+    v_max_s24   <= (v_first_s23 < v_last_s23) ? v_last_s23 : v_first_s23;
+    w_min_s24   <= (w_first_s23 < w_last_s23) ? w_first_s23 : w_last_s23;
+    w_max_s24   <= (w_first_s23 < w_last_s23) ? w_last_s23 : w_first_s23;
 
     // An axis with dc == 0 puts no bound on the range.
-    v_lo_s24    <= clp_zero_v_s23 ? $signed(BOUND_LOW) : plane_floor(v_min_s23) - $signed(BW_ONE);
-    v_hi_s24    <= clp_zero_v_s23 ? $signed(BOUND_HIGH) : plane_floor(v_max_s23) + $signed(BW_ONE);
-    w_lo_s24    <= clp_zero_w_s23 ? $signed(BOUND_LOW) : plane_floor(w_min_s23) - $signed(BW_ONE);
-    w_hi_s24    <= clp_zero_w_s23 ? $signed(BOUND_HIGH) : plane_floor(w_max_s23) + $signed(BW_ONE);
+    v_lo_s25    <= clp_zero_v_s24 ? $signed(BOUND_LOW) : plane_floor(v_min_s24) - $signed(BW_ONE);
+    v_hi_s25    <= clp_zero_v_s24 ? $signed(BOUND_HIGH) : plane_floor(v_max_s24) + $signed(BW_ONE);
+    w_lo_s25    <= clp_zero_w_s24 ? $signed(BOUND_LOW) : plane_floor(w_min_s24) - $signed(BW_ONE);
+    w_hi_s25    <= clp_zero_w_s24 ? $signed(BOUND_HIGH) : plane_floor(w_max_s24) + $signed(BW_ONE);
 
-    vw_lo_s25   <= bound_max(v_lo_s24, w_lo_s24);
-    vw_hi_s25   <= bound_min(v_hi_s24, w_hi_s24);
+    vw_lo_s26   <= bound_max(v_lo_s25, w_lo_s25);
+    vw_hi_s26   <= bound_min(v_hi_s25, w_hi_s25);
 
-    fov_lo_s26  <= vw_lo_s25[BW-1] ? {BW{1'b0}} : vw_lo_s25;
-    fov_hi_s26  <= bound_min(vw_hi_s25, nu_last_wide);
+    fov_lo_s27  <= vw_lo_s26[BW-1] ? {BW{1'b0}} : vw_lo_s26;
+    fov_hi_s27  <= bound_min(vw_hi_s26, nu_last_wide);
   end
 
-  assign clp_fov_lo_s26 = fov_lo_s26;
-  assign clp_fov_hi_s26 = fov_hi_s26;
+  assign clp_fov_lo_s27 = fov_lo_s27;
+  assign clp_fov_hi_s27 = fov_hi_s27;
 
 endmodule

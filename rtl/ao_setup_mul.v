@@ -1,5 +1,5 @@
 // =============================================================================
-// ao_setup_mul.v : two-stage signed multiply in four pieces
+// ao_setup_mul.v : three-stage signed multiply from unsigned pieces
 // =============================================================================
 module ao_setup_mul #(
     parameter integer A_W = 16,
@@ -19,61 +19,75 @@ module ao_setup_mul #(
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  // Both operands are signed. Each is cut into an unsigned low half and a
-  // signed high half, so no piece product is wider than about 16 x 16.
   localparam integer A_LO_W = A_W / 2;
   localparam integer A_HI_W = A_W - A_LO_W;
   localparam integer B_LO_W = B_W / 2;
   localparam integer B_HI_W = B_W - B_LO_W;
   localparam integer P_W = A_W + B_W;
-  localparam integer LL_W = A_LO_W + B_LO_W;
-  localparam integer LH_W = A_LO_W + B_HI_W + 1;
-  localparam integer HL_W = A_HI_W + B_LO_W + 1;
-  localparam integer HH_W = A_HI_W + B_HI_W;
+  localparam integer LOW_W = A_LO_W + B_W;
+  localparam integer HIGH_W = A_HI_W + B_W;
 
   // ===========================================================================
-  // Stage 1: piece products
+  // Stage 1: unsigned piece products and sign corrections
   // ===========================================================================
-  wire [LL_W-1:0] ll_a = {{B_LO_W{1'b0}}, mul_a[A_LO_W-1:0]};
-  wire [LL_W-1:0] ll_b = {{A_LO_W{1'b0}}, mul_b[B_LO_W-1:0]};
-  wire signed [LH_W-1:0] lh_a = $signed({{(B_HI_W + 1) {1'b0}}, mul_a[A_LO_W-1:0]});
-  wire signed [LH_W-1:0] lh_b = $signed({{(A_LO_W + 1) {mul_b[B_W-1]}}, mul_b[B_W-1:B_LO_W]});
-  wire signed [HL_W-1:0] hl_a = $signed({{(B_LO_W + 1) {mul_a[A_W-1]}}, mul_a[A_W-1:A_LO_W]});
-  wire signed [HL_W-1:0] hl_b = $signed({{(A_HI_W + 1) {1'b0}}, mul_b[B_LO_W-1:0]});
-  wire signed [HH_W-1:0] hh_a = $signed({{B_HI_W{mul_a[A_W-1]}}, mul_a[A_W-1:A_LO_W]});
-  wire signed [HH_W-1:0] hh_b = $signed({{A_HI_W{mul_b[B_W-1]}}, mul_b[B_W-1:B_LO_W]});
+  // Both operands are signed. The pieces multiply their unsigned bits, so
+  // that no multiplier sees a sign extension, and a sign bit instead takes
+  // the other operand away from the upper half of the product.
+  wire [A_LO_W-1:0] a_lo = mul_a[A_LO_W-1:0];
+  wire [A_HI_W-1:0] a_hi = mul_a[A_W-1:A_LO_W];
+  wire [B_LO_W-1:0] b_lo = mul_b[B_LO_W-1:0];
+  wire [B_HI_W-1:0] b_hi = mul_b[B_W-1:B_LO_W];
+  wire a_neg = mul_a[A_W-1];
+  wire b_neg = mul_b[B_W-1];
 
-  reg [LL_W-1:0] ll_s1;
-  reg signed [LH_W-1:0] lh_s1;
-  reg signed [HL_W-1:0] hl_s1;
-  reg signed [HH_W-1:0] hh_s1;
+  reg [A_LO_W+B_LO_W-1:0] ll_s1;
+  reg [A_LO_W+B_HI_W-1:0] lh_s1;
+  reg [A_HI_W+B_LO_W-1:0] hl_s1;
+  reg [A_HI_W+B_HI_W-1:0] hh_s1;
+  reg [A_LO_W-1:0] low_fix_s1;
+  reg [HIGH_W-1:0] high_fix_s1;
+
+  wire [HIGH_W-1:0] b_fix = a_neg ? {mul_b, {A_HI_W{1'b0}}} : {HIGH_W{1'b0}};
+  wire [HIGH_W-1:0] a_fix = b_neg ? {a_hi, {B_W{1'b0}}} : {HIGH_W{1'b0}};
 
   always @(posedge clk) begin
-    ll_s1 <= ll_a * ll_b;
-    lh_s1 <= lh_a * lh_b;
-    hl_s1 <= hl_a * hl_b;
-    hh_s1 <= hh_a * hh_b;
+    ll_s1       <= {{B_LO_W{1'b0}}, a_lo} * {{A_LO_W{1'b0}}, b_lo};
+    lh_s1       <= {{B_HI_W{1'b0}}, a_lo} * {{A_LO_W{1'b0}}, b_hi};
+    hl_s1       <= {{B_LO_W{1'b0}}, a_hi} * {{A_HI_W{1'b0}}, b_lo};
+    hh_s1       <= {{B_HI_W{1'b0}}, a_hi} * {{A_HI_W{1'b0}}, b_hi};
+    low_fix_s1  <= b_neg ? a_lo : {A_LO_W{1'b0}};
+    high_fix_s1 <= b_fix + a_fix;
   end
 
   // ===========================================================================
-  // Stage 2: product
+  // Stage 2: low and high halves of a times b
   // ===========================================================================
-  // The low-low piece is unsigned and below the high-high piece, so the two
-  // are joined without an add.
-  wire signed [P_W-1:0] outer_part = $signed({hh_s1, ll_s1});
-  wire signed [P_W-1:0] lh_part = $signed(
-      {{(P_W - LH_W - B_LO_W) {lh_s1[LH_W-1]}}, lh_s1, {B_LO_W{1'b0}}}
-  );
-  wire signed [P_W-1:0] hl_part = $signed(
-      {{(P_W - HL_W - A_LO_W) {hl_s1[HL_W-1]}}, hl_s1, {A_LO_W{1'b0}}}
-  );
+  reg  [ LOW_W-1:0] low_s2;
+  reg  [HIGH_W-1:0] high_s2;
 
-  reg signed [P_W-1:0] product_s2;
+  wire [ LOW_W-1:0] ll_part = {{(LOW_W - A_LO_W - B_LO_W) {1'b0}}, ll_s1};
+  wire [ LOW_W-1:0] lh_part = {lh_s1, {B_LO_W{1'b0}}};
+  wire [ LOW_W-1:0] low_fix_part = {low_fix_s1, {B_W{1'b0}}};
+  wire [HIGH_W-1:0] hl_part = {{(HIGH_W - A_HI_W - B_LO_W) {1'b0}}, hl_s1};
+  wire [HIGH_W-1:0] hh_part = {hh_s1, {B_LO_W{1'b0}}};
 
   always @(posedge clk) begin
-    product_s2 <= outer_part + lh_part + hl_part;
+    low_s2  <= ll_part + lh_part - low_fix_part;
+    high_s2 <= hl_part + hh_part - high_fix_s1;
   end
 
-  assign mul_product = product_s2;
+  // ===========================================================================
+  // Stage 3: product
+  // ===========================================================================
+  reg  [P_W-1:0] product_s3;
+
+  wire [P_W-1:0] low_wide = {{A_HI_W{low_s2[LOW_W-1]}}, low_s2};
+  wire [P_W-1:0] high_wide = {high_s2, {A_LO_W{1'b0}}};
+
+  always @(posedge clk) begin
+    product_s3 <= high_wide + low_wide;
+  end
+
+  assign mul_product = product_s3;
 
 endmodule

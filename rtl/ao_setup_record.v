@@ -5,26 +5,26 @@ module ao_setup_record (
     clk,
     rec_tof_on,
     reg_tof_scale,
-    rec_empty_s32,
-    rec_start_s32,
-    rec_steps_s32,
-    rec_ua_s32,
-    rec_um2_s32,
-    rec_neg_s32,
-    rec_sv_s33,
-    rec_sw_s33,
-    rec_len_s33,
-    rec_va_s35,
-    rec_wa_s35,
-    rec_tof_c_s35,
-    rec_axis_s38,
-    rec_sv_s38,
-    rec_sw_s38,
-    rec_mult_s38,
-    rec_add_s38,
-    rec_len_s38,
-    rec_empty_s38,
-    rec_record_s38
+    rec_empty_s35,
+    rec_start_s35,
+    rec_steps_s35,
+    rec_ua_s35,
+    rec_um2_s35,
+    rec_neg_s35,
+    rec_sv_s36,
+    rec_sw_s36,
+    rec_len_s36,
+    rec_va_s39,
+    rec_wa_s39,
+    rec_tof_c_s39,
+    rec_axis_s43,
+    rec_sv_s43,
+    rec_sw_s43,
+    rec_mult_s43,
+    rec_add_s43,
+    rec_len_s43,
+    rec_empty_s43,
+    rec_record_s43
 );
 
   // Most of the shared constants go unused here.
@@ -55,80 +55,64 @@ module ao_setup_record (
   input clk;
   input rec_tof_on;
   input [AO_TOFREG_W-1:0] reg_tof_scale;
-  input rec_empty_s32;
-  input [PW-1:0] rec_start_s32;
-  input [PW-1:0] rec_steps_s32;
-  input [CW-1:0] rec_ua_s32;
-  input [UM2_W-1:0] rec_um2_s32;
-  input rec_neg_s32;
-  input [SW-1:0] rec_sv_s33;
-  input [SW-1:0] rec_sw_s33;
-  input [AO_LEN_W-1:0] rec_len_s33;
-  input [CW-1:0] rec_va_s35;
-  input [CW-1:0] rec_wa_s35;
-  input [TOF_C_W-1:0] rec_tof_c_s35;
-  input [1:0] rec_axis_s38;
-  input [SW-1:0] rec_sv_s38;
-  input [SW-1:0] rec_sw_s38;
-  input [AO_MULT_W-1:0] rec_mult_s38;
-  input [AO_ADD_W-1:0] rec_add_s38;
-  input [AO_LEN_W-1:0] rec_len_s38;
-  output rec_empty_s38;
-  output [AO_REC_W-1:0] rec_record_s38;
+  input rec_empty_s35;
+  input [PW-1:0] rec_start_s35;
+  input [PW-1:0] rec_steps_s35;
+  input [CW-1:0] rec_ua_s35;
+  input [UM2_W-1:0] rec_um2_s35;
+  input rec_neg_s35;
+  input [SW-1:0] rec_sv_s36;
+  input [SW-1:0] rec_sw_s36;
+  input [AO_LEN_W-1:0] rec_len_s36;
+  input [CW-1:0] rec_va_s39;
+  input [CW-1:0] rec_wa_s39;
+  input [TOF_C_W-1:0] rec_tof_c_s39;
+  input [1:0] rec_axis_s43;
+  input [SW-1:0] rec_sv_s43;
+  input [SW-1:0] rec_sw_s43;
+  input [AO_MULT_W-1:0] rec_mult_s43;
+  input [AO_ADD_W-1:0] rec_add_s43;
+  input [AO_LEN_W-1:0] rec_len_s43;
+  output rec_empty_s43;
+  output [AO_REC_W-1:0] rec_record_s43;
 
   // ===========================================================================
-  // Stages 33 to 36: start positions and TOF distance
+  // Stage 36: offsets from the first plane
   // ===========================================================================
   wire signed [DSTART_W-1:0] start_u = $signed(
-      {{(DSTART_W - PW - FW) {1'b0}}, rec_start_s32, {FW{1'b0}}}
+      {{(DSTART_W - PW - FW) {1'b0}}, rec_start_s35, {FW{1'b0}}}
   );
   wire signed [TDIST_W-1:0] start_um2 = $signed(
-      {{(TDIST_W - PW - FW - 1) {1'b0}}, rec_start_s32, {(FW + 1) {1'b0}}}
+      {{(TDIST_W - PW - FW - 1) {1'b0}}, rec_start_s35, {(FW + 1) {1'b0}}}
   );
-  wire signed [DSTART_W-1:0] ua_wide = $signed({{(DSTART_W - CW) {rec_ua_s32[CW-1]}}, rec_ua_s32});
-  wire signed [TDIST_W-1:0] um2_wide = $signed({rec_um2_s32[UM2_W-1], rec_um2_s32});
+  wire signed [DSTART_W-1:0] ua_wide = $signed({{(DSTART_W - CW) {rec_ua_s35[CW-1]}}, rec_ua_s35});
+  wire signed [TDIST_W-1:0] um2_wide = $signed({rec_um2_s35[UM2_W-1], rec_um2_s35});
 
-  reg signed [DSTART_W-1:0] dstart_s33;
-  reg signed [TDIST_W-1:0] tdist_s33;
-  reg neg_s33;
-  reg empty_s33;
-  reg empty_s34;
-  reg empty_s35;
-  reg empty_s36;
-  reg empty_s37;
-  reg empty_s38;
-  reg [PW-1:0] start_s33;
-  reg [PW-1:0] start_s34;
-  reg [PW-1:0] start_s35;
-  reg [PW-1:0] start_s36;
-  reg [PW-1:0] start_s37;
-  reg [PW-1:0] start_s38;
-  reg [PW-1:0] steps_s33;
-  reg [PW-1:0] steps_s34;
-  reg [PW-1:0] steps_s35;
-  reg [PW-1:0] steps_s36;
-  reg [PW-1:0] steps_s37;
-  reg [PW-1:0] steps_s38;
-  reg signed [LEN_S_W-1:0] len_signed_s34;
-  reg signed [LEN_S_W-1:0] len_signed_s35;
-  reg signed [LEN_S_W-1:0] len_signed_s36;
-  reg signed [AO_POS_W-1:0] pv_s36;
-  reg signed [AO_POS_W-1:0] pw_s36;
-  reg signed [TARG_IN_W-1:0] s0c_s36;
+  reg signed [DSTART_W-1:0] dstart_s36;
+  reg signed [TDIST_W-1:0] tdist_s36;
+  reg neg_s36;
 
-  wire signed [LEN_S_W-1:0] len_wide = $signed({1'b0, rec_len_s33});
-  wire [POS_SUM_W-1:0] pv_sum_s35;
-  wire [POS_SUM_W-1:0] pw_sum_s35;
-  wire [S0_SUM_W-1:0] s0_sum_s35;
+  always @(posedge clk) begin
+    dstart_s36 <= start_u - ua_wide;
+    tdist_s36  <= rec_neg_s35 ? (um2_wide - start_um2) : (start_um2 - um2_wide);
+    neg_s36    <= rec_neg_s35;
+  end
+
+  // ===========================================================================
+  // Stages 37 to 40: start positions and TOF distance
+  // ===========================================================================
+  wire [POS_SUM_W-1:0] pv_sum_s39;
+  wire [POS_SUM_W-1:0] pw_sum_s39;
+  wire [ S0_SUM_W-1:0] s0_sum_s39;
 
   ao_setup_mul #(
       .A_W(DSTART_W),
       .B_W(SW)
   ) u_mul_pv (
       .clk        (clk),
-      .mul_a      (dstart_s33),
-      .mul_b      (rec_sv_s33),
-      .mul_product(pv_sum_s35)
+      .mul_a      (dstart_s36),
+      .mul_b      (rec_sv_s36),
+      .mul_product(pv_sum_s39)
   );
 
   ao_setup_mul #(
@@ -136,9 +120,9 @@ module ao_setup_record (
       .B_W(SW)
   ) u_mul_pw (
       .clk        (clk),
-      .mul_a      (dstart_s33),
-      .mul_b      (rec_sw_s33),
-      .mul_product(pw_sum_s35)
+      .mul_a      (dstart_s36),
+      .mul_b      (rec_sw_s36),
+      .mul_product(pw_sum_s39)
   );
 
   ao_setup_mul #(
@@ -146,50 +130,42 @@ module ao_setup_record (
       .B_W(AO_LEN_W + 1)
   ) u_mul_s0 (
       .clk        (clk),
-      .mul_a      (tdist_s33),
-      .mul_b      ({1'b0, rec_len_s33}),
-      .mul_product(s0_sum_s35)
+      .mul_a      (tdist_s36),
+      .mul_b      ({1'b0, rec_len_s36}),
+      .mul_product(s0_sum_s39)
   );
 
-  wire signed [POS_SUM_W-1:0] pv_offset = $signed(pv_sum_s35) >>> FW;
-  wire signed [POS_SUM_W-1:0] pw_offset = $signed(pw_sum_s35) >>> FW;
-  wire signed [S0_SUM_W-1:0] s0_value = $signed(s0_sum_s35) >>> (FW + 1);
-
-  wire signed [AO_POS_W-1:0] va_pos = $signed({rec_va_s35, {POS_SHIFT{1'b0}}});
-  wire signed [AO_POS_W-1:0] wa_pos = $signed({rec_wa_s35, {POS_SHIFT{1'b0}}});
+  wire signed [LEN_S_W-1:0] len_wide = $signed({1'b0, rec_len_s36});
+  wire signed [POS_SUM_W-1:0] pv_offset = $signed(pv_sum_s39) >>> FW;
+  wire signed [POS_SUM_W-1:0] pw_offset = $signed(pw_sum_s39) >>> FW;
+  wire signed [S0_SUM_W-1:0] s0_value = $signed(s0_sum_s39) >>> (FW + 1);
+  wire signed [AO_POS_W-1:0] va_pos = $signed({rec_va_s39, {POS_SHIFT{1'b0}}});
+  wire signed [AO_POS_W-1:0] wa_pos = $signed({rec_wa_s39, {POS_SHIFT{1'b0}}});
   wire signed [TARG_IN_W-1:0] tof_c_wide = $signed(
-      {{(TARG_IN_W - TOF_C_W) {rec_tof_c_s35[TOF_C_W-1]}}, rec_tof_c_s35}
+      {{(TARG_IN_W - TOF_C_W) {rec_tof_c_s39[TOF_C_W-1]}}, rec_tof_c_s39}
   );
+
+  reg signed [LEN_S_W-1:0] len_signed_s37;
+  reg signed [LEN_S_W-1:0] len_signed_s38;
+  reg signed [LEN_S_W-1:0] len_signed_s39;
+  reg signed [LEN_S_W-1:0] len_signed_s40;
+  reg signed [AO_POS_W-1:0] pv_s40;
+  reg signed [AO_POS_W-1:0] pw_s40;
+  reg signed [TARG_IN_W-1:0] s0c_s40;
 
   always @(posedge clk) begin
-    dstart_s33     <= start_u - ua_wide;
-    tdist_s33      <= rec_neg_s32 ? (um2_wide - start_um2) : (start_um2 - um2_wide);
-    neg_s33        <= rec_neg_s32;
-    empty_s33      <= rec_empty_s32;
-    start_s33      <= rec_start_s32;
-    steps_s33      <= rec_steps_s32;
+    len_signed_s37 <= neg_s36 ? -len_wide : len_wide;
+    len_signed_s38 <= len_signed_s37;
+    len_signed_s39 <= len_signed_s38;
+    len_signed_s40 <= len_signed_s39;
 
-    len_signed_s34 <= neg_s33 ? -len_wide : len_wide;
-    empty_s34      <= empty_s33;
-    start_s34      <= start_s33;
-    steps_s34      <= steps_s33;
-
-    len_signed_s35 <= len_signed_s34;
-    empty_s35      <= empty_s34;
-    start_s35      <= start_s34;
-    steps_s35      <= steps_s34;
-
-    pv_s36         <= va_pos + $signed(pv_offset[AO_POS_W-1:0]);
-    pw_s36         <= wa_pos + $signed(pw_offset[AO_POS_W-1:0]);
-    s0c_s36        <= $signed(s0_value[TARG_IN_W-1:0]) - tof_c_wide;
-    len_signed_s36 <= len_signed_s35;
-    empty_s36      <= empty_s35;
-    start_s36      <= start_s35;
-    steps_s36      <= steps_s35;
+    pv_s40         <= va_pos + $signed(pv_offset[AO_POS_W-1:0]);
+    pw_s40         <= wa_pos + $signed(pw_offset[AO_POS_W-1:0]);
+    s0c_s40        <= $signed(s0_value[TARG_IN_W-1:0]) - tof_c_wide;
   end
 
   // ===========================================================================
-  // Stages 37 to 38: TOF argument and step
+  // Stages 41 to 43: TOF argument and step
   // ===========================================================================
   wire [ TARG_SUM_W-1:0] targ_total;
   wire [TSTEP_SUM_W-1:0] tstep_total;
@@ -199,7 +175,7 @@ module ao_setup_record (
       .B_W(AO_TOFREG_W + 1)
   ) u_mul_targ (
       .clk        (clk),
-      .mul_a      (s0c_s36),
+      .mul_a      (s0c_s40),
       .mul_b      ({1'b0, reg_tof_scale}),
       .mul_product(targ_total)
   );
@@ -209,50 +185,66 @@ module ao_setup_record (
       .B_W(AO_TOFREG_W + 1)
   ) u_mul_tstep (
       .clk        (clk),
-      .mul_a      (len_signed_s36),
+      .mul_a      (len_signed_s40),
       .mul_b      ({1'b0, reg_tof_scale}),
       .mul_product(tstep_total)
   );
 
-  reg signed [AO_POS_W-1:0] pv_s37;
-  reg signed [AO_POS_W-1:0] pw_s37;
-  reg signed [AO_POS_W-1:0] pv_s38;
-  reg signed [AO_POS_W-1:0] pw_s38;
+  reg signed [AO_POS_W-1:0] pv_s41;
+  reg signed [AO_POS_W-1:0] pw_s41;
+  reg signed [AO_POS_W-1:0] pv_s42;
+  reg signed [AO_POS_W-1:0] pw_s42;
+  reg signed [AO_POS_W-1:0] pv_s43;
+  reg signed [AO_POS_W-1:0] pw_s43;
 
   // The TOF argument is selected after its product register.
-  wire [AO_TARG_W-1:0] targ_s38 = rec_tof_on ? targ_total[PICK+:AO_TARG_W] : {AO_TARG_W{1'b0}};
   wire [TSTEP_SUM_W:0] tstep_wide = {tstep_total[TSTEP_SUM_W-1], tstep_total};
-  wire [AO_TSTEP_W-1:0] tstep_s38 = rec_tof_on ? tstep_wide[PICK+:AO_TSTEP_W] : {AO_TSTEP_W{1'b0}};
+  wire [AO_TARG_W-1:0] targ_s43 = rec_tof_on ? targ_total[PICK+:AO_TARG_W] : {AO_TARG_W{1'b0}};
+  wire [AO_TSTEP_W-1:0] tstep_s43 = rec_tof_on ? tstep_wide[PICK+:AO_TSTEP_W] : {AO_TSTEP_W{1'b0}};
 
   always @(posedge clk) begin
-    pv_s37    <= pv_s36;
-    pw_s37    <= pw_s36;
-    empty_s37 <= empty_s36;
-    start_s37 <= start_s36;
-    steps_s37 <= steps_s36;
-
-    pv_s38    <= pv_s37;
-    pw_s38    <= pw_s37;
-    empty_s38 <= empty_s37;
-    start_s38 <= start_s37;
-    steps_s38 <= steps_s37;
+    pv_s41 <= pv_s40;
+    pw_s41 <= pw_s40;
+    pv_s42 <= pv_s41;
+    pw_s42 <= pw_s41;
+    pv_s43 <= pv_s42;
+    pw_s43 <= pw_s42;
   end
 
   // ===========================================================================
-  // Stage 38: record
+  // Range beside the arithmetic
   // ===========================================================================
-  assign rec_empty_s38                                 = empty_s38;
-  assign rec_record_s38[AO_REC_AXIS_LSB+:2]            = rec_axis_s38;
-  assign rec_record_s38[AO_REC_START_LSB+:AO_PLANE_W]  = start_s38;
-  assign rec_record_s38[AO_REC_STEPS_LSB+:AO_PLANE_W]  = steps_s38;
-  assign rec_record_s38[AO_REC_POSV_LSB+:AO_POS_W]     = pv_s38;
-  assign rec_record_s38[AO_REC_POSW_LSB+:AO_POS_W]     = pw_s38;
-  assign rec_record_s38[AO_REC_SLOPEV_LSB+:AO_SLOPE_W] = rec_sv_s38;
-  assign rec_record_s38[AO_REC_SLOPEW_LSB+:AO_SLOPE_W] = rec_sw_s38;
-  assign rec_record_s38[AO_REC_TARG_LSB+:AO_TARG_W]    = targ_s38;
-  assign rec_record_s38[AO_REC_TSTEP_LSB+:AO_TSTEP_W]  = tstep_s38;
-  assign rec_record_s38[AO_REC_MULT_LSB+:AO_MULT_W]    = rec_mult_s38;
-  assign rec_record_s38[AO_REC_ADD_LSB+:AO_ADD_W]      = rec_add_s38;
-  assign rec_record_s38[AO_REC_LEN_LSB+:AO_LEN_W]      = rec_len_s38;
+  reg empty_q[36:43];
+  reg [PW-1:0] start_q[36:43];
+  reg [PW-1:0] steps_q[36:43];
+
+  always @(posedge clk) begin : range_shift
+    integer stage;
+    empty_q[36] <= rec_empty_s35;
+    start_q[36] <= rec_start_s35;
+    steps_q[36] <= rec_steps_s35;
+    for (stage = 37; stage <= 43; stage = stage + 1) begin
+      empty_q[stage] <= empty_q[stage-1];
+      start_q[stage] <= start_q[stage-1];
+      steps_q[stage] <= steps_q[stage-1];
+    end
+  end
+
+  // ===========================================================================
+  // Stage 43: record
+  // ===========================================================================
+  assign rec_empty_s43                                 = empty_q[43];
+  assign rec_record_s43[AO_REC_AXIS_LSB+:2]            = rec_axis_s43;
+  assign rec_record_s43[AO_REC_START_LSB+:AO_PLANE_W]  = start_q[43];
+  assign rec_record_s43[AO_REC_STEPS_LSB+:AO_PLANE_W]  = steps_q[43];
+  assign rec_record_s43[AO_REC_POSV_LSB+:AO_POS_W]     = pv_s43;
+  assign rec_record_s43[AO_REC_POSW_LSB+:AO_POS_W]     = pw_s43;
+  assign rec_record_s43[AO_REC_SLOPEV_LSB+:AO_SLOPE_W] = rec_sv_s43;
+  assign rec_record_s43[AO_REC_SLOPEW_LSB+:AO_SLOPE_W] = rec_sw_s43;
+  assign rec_record_s43[AO_REC_TARG_LSB+:AO_TARG_W]    = targ_s43;
+  assign rec_record_s43[AO_REC_TSTEP_LSB+:AO_TSTEP_W]  = tstep_s43;
+  assign rec_record_s43[AO_REC_MULT_LSB+:AO_MULT_W]    = rec_mult_s43;
+  assign rec_record_s43[AO_REC_ADD_LSB+:AO_ADD_W]      = rec_add_s43;
+  assign rec_record_s43[AO_REC_LEN_LSB+:AO_LEN_W]      = rec_len_s43;
 
 endmodule

@@ -136,5 +136,5 @@ bind ao_setup ao_setup_checker #(
     .fifo_push      (fifo_push),
     .pipe_enter     (valid_s[1]),
     .pipe_out       (pipe_out),
-    .pipe_marker    (marker_s38)
+    .pipe_marker    (marker_s43)
 );

@@ -20,7 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_setup_length.v" -match "*'sq_total'*"
 // Interpolation steps keep the bits above the 9 fraction bits.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_setup_length.v" -match "*'len_step'*"
 // The TOF center and half-width keep bits 16 and up of their products.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_setup_window.v" -match "*'ci_prod_s27'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_setup_window.v" -match "*'ci_prod_s30'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_setup_window.v" -match "*'hw_total'*"
 // Start positions keep 36 bits, and the TOF distance 38 bits, of the shifted products.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_setup_record.v" -match "*'pv_offset'*"
