@@ -37,6 +37,7 @@ module ao_rmw #(
   // decided in s0 and travels with the increment.
   localparam integer PIPE = RAM_LATENCY + 1;
   localparam integer HISTORY = PIPE + 1;
+  localparam integer SOURCES = HISTORY + 1;
 
   localparam [ACC_W-1:0] ACC_MAX = {ACC_W{1'b1}};
   localparam [HISTORY-1:0] HIST_ONE = 1;
@@ -49,7 +50,7 @@ module ao_rmw #(
   reg     [         PIPE-1:0] rmw_valid_s;
   reg     [ PIPE*BANK_AW-1:0] rmw_addr_s;
   reg     [   PIPE*ACC_W-1:0] rmw_inc_s;
-  reg     [ PIPE*HISTORY-1:0] rmw_fwd_s;
+  reg     [ PIPE*SOURCES-1:0] rmw_sel_s;
 
   reg                         rmw_valid_wb;
   reg     [      BANK_AW-1:0] rmw_addr_wb;
@@ -57,15 +58,19 @@ module ao_rmw #(
 
   // Element k is history entry k + 1
   reg     [   PIPE*ACC_W-1:0] rmw_hist;
-  wire    [HISTORY*ACC_W-1:0] rmw_hist_all = {rmw_hist, rmw_data_wb};
+  // The RAM word is the last source, above the history.
+  reg     [        ACC_W-1:0] rmw_ram_q;
+  wire    [SOURCES*ACC_W-1:0] rmw_hist_all = {rmw_ram_q, rmw_hist, rmw_data_wb};
 
   // ---------------------------------------------------------------------------
   // Forward select
   // ---------------------------------------------------------------------------
   // The increment in stage s(k+1) now becomes history entry k when this one
-  // adds, and the one in wb becomes the oldest entry. The youngest hit wins.
+  // adds, and the one in wb becomes the oldest entry. The youngest hit wins,
+  // and the top select bit takes the RAM word when nothing hits.
   reg     [      HISTORY-1:0] rmw_hit_s0;
   wire    [      HISTORY-1:0] rmw_fwd_s0 = rmw_hit_s0 & (~rmw_hit_s0 + HIST_ONE);
+  wire    [      SOURCES-1:0] rmw_sel_s0 = {~|rmw_hit_s0, rmw_fwd_s0};
   integer                     hk;
 
   always @* begin
@@ -94,11 +99,11 @@ module ao_rmw #(
   always @(posedge clk) begin
     rmw_addr_s[0+:BANK_AW] <= rmw_addr_s0;
     rmw_inc_s[0+:ACC_W]    <= rmw_inc_s0;
-    rmw_fwd_s[0+:HISTORY]  <= rmw_fwd_s0;
+    rmw_sel_s[0+:SOURCES]  <= rmw_sel_s0;
     for (st = 1; st < PIPE; st = st + 1) begin
       rmw_addr_s[st*BANK_AW+:BANK_AW] <= rmw_addr_s[(st-1)*BANK_AW+:BANK_AW];
       rmw_inc_s[st*ACC_W+:ACC_W]      <= rmw_inc_s[(st-1)*ACC_W+:ACC_W];
-      rmw_fwd_s[st*HISTORY+:HISTORY]  <= rmw_fwd_s[(st-1)*HISTORY+:HISTORY];
+      rmw_sel_s[st*SOURCES+:SOURCES]  <= rmw_sel_s[(st-1)*SOURCES+:SOURCES];
     end
   end
 
@@ -108,18 +113,16 @@ module ao_rmw #(
   localparam integer LAST = PIPE - 1;
 
   wire    [  ACC_W-1:0] rmw_ram_data;
-  reg     [  ACC_W-1:0] rmw_ram_q;
-  wire    [HISTORY-1:0] rmw_fwd_add = rmw_fwd_s[LAST*HISTORY+:HISTORY];
+  wire    [SOURCES-1:0] rmw_fwd_add = rmw_sel_s[LAST*SOURCES+:SOURCES];
   wire    [  ACC_W-1:0] rmw_inc_add = rmw_inc_s[LAST*ACC_W+:ACC_W];
   reg     [  ACC_W-1:0] rmw_base;
   integer               fk;
 
   always @* begin
     rmw_base = {ACC_W{1'b0}};
-    for (fk = 0; fk < HISTORY; fk = fk + 1) begin
+    for (fk = 0; fk < SOURCES; fk = fk + 1) begin
       rmw_base = rmw_base | ({ACC_W{rmw_fwd_add[fk]}} & rmw_hist_all[fk*ACC_W+:ACC_W]);
     end
-    if (~|rmw_fwd_add) rmw_base = rmw_ram_q;
   end
 
   wire [ACC_W:0] rmw_sum = {1'b0, rmw_base} + {1'b0, rmw_inc_add};
