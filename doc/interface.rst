@@ -602,7 +602,8 @@ Writing CTRL.FLUSH = 1 makes a flush pending. It is served in IDLE. While it
 is served, ``s_axis_invsens_tready`` is high and beats are discarded up to and
 including the next beat with tlast set, and the flush then ends.
 STATUS.FLUSHING and CTRL.FLUSH read one while it is pending. A RUN waits for
-the flush to end.
+the flush to end. A FLUSH written while a flush is pending or served is merged
+into it, so one flush runs.
 
 7.5 Subset index check
 ----------------------
@@ -611,8 +612,11 @@ Each subset-end marker carries a subset index, which must equal SUBSET_NEXT.
 A marker with another index still drains the work ahead of it, but then no
 sweep runs. The image banks keep their contents, the state passes through
 CLEAR to IDLE, CTRL.RUN is cleared, SUBSET_ERRORS is incremented and
-STICKY.SUBSET_ERR and STICKY.CLEAR_DONE are set. SUBSET_NEXT is left unchanged, and software writes
-it before the next run.
+STICKY.SUBSET_ERR and STICKY.CLEAR_DONE are set. SUBSET_NEXT is left
+unchanged, and software writes it before the next run. CTRL.RUN is cleared
+when the drain ends and CLEAR starts. A RUN written after that, while CLEAR
+still runs, is held as any RUN written during CLEAR and starts a run when
+CLEAR ends, with SUBSET_NEXT as it stands.
 
 7.6 Requests that meet
 ----------------------
@@ -630,12 +634,18 @@ below.
    several lanes ready for one record    any one takes it; the image does not depend
                                          on which
    lanes asking the ratio unit together  served in rotating order, free to the user
-   AXI4 write and read bursts waiting    served one burst at a time, alternating
-                                         when both wait, starting with the write
+   AXI4 write and read bursts waiting    served one burst at a time; every burst
+                                         taken hands the turn to the other
+                                         direction and the write holds it after
+                                         reset, so bursts alternate while both
+                                         wait
    AXI4 read after a write burst         sees the written data once B was sent
-   AXI4-Lite read and write together     both are served; a read taken in the cycle
-                                         of a write to the same register returns
-                                         the value before the write
+   AXI4-Lite read and write together     both are served; a read whose address is
+                                         taken on the edge that takes the write's
+                                         data returns the value before the write,
+                                         and a read taken on any later edge
+                                         returns the written value, whether or
+                                         not B has been sent
    counter event and COUNTER_CLEAR       the clear wins and the event is not counted
    sticky set and a W1C write            the set wins and the bit stays one
    CLEAR_ACC and RUN pending together    CLEAR first, RUN after it ends
@@ -647,6 +657,7 @@ below.
    hardware clears it
    a command written in the cycle its    the new command stays pending and is served
    predecessor is taken                  after it
+   CLEAR_ACC written while CLEAR runs    a second CLEAR follows the running one
    RESYNC with words in the screen       the seeded flag clears, and the next good
                                          word after the command seeds E again
    ===================================== ==============================================
