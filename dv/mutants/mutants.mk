@@ -24,13 +24,10 @@ MUTANT_WAIVERS := M60 M72
 # -----------------------------------------------------------------------------
 # Open survivors, listed in the known issues: reported, but no failure
 # -----------------------------------------------------------------------------
-# M65: the setup takes an event at most every other cycle, so the slot of the
-# stage ahead of a record is its own slot. Only a proof from reset, across the
-# whole setup, can show this.
 # M76: the table registers hold the last table write, so writing the ring
 # entry again without the strobe stores the value it already holds. The proof
 # would span the register block and the setup.
-MUTANT_OPEN := M65 M76
+MUTANT_OPEN := M76
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
@@ -42,8 +39,8 @@ MUTANT_OPEN := M65 M76
 # the lint sink only.
 MUTANT_PROOFS := M34:ao_sweep:beat_wide+row_index+plane_index+row_in_plane
 MUTANT_PROOFS += M40:ao_lane:fwd_outstanding:SENS=1
-# M73: both arms of the maximum are equal when the operands are equal.
-MUTANT_PROOFS += M73:ao_setup_clip:
+# M104: both arms of the maximum are equal when the operands are equal.
+MUTANT_PROOFS += M104:ao_setup_clip:
 
 mutant_comma := ,
 mutant_empty :=
