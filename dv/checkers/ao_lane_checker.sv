@@ -2,13 +2,20 @@
 // ao_lane_checker.sv : lane handshakes, pushes and slot invariants
 // =============================================================================
 module ao_lane_checker #(
-    parameter integer BANKS   = 16,
-    parameter integer BANK_W  = 4,
-    parameter integer BANK_AW = 10,
-    parameter integer SENS    = 0,
-    parameter integer REC_W   = 269,
-    parameter integer STEPS_LSB = 10,
-    parameter integer PLANE_W = 8
+    parameter integer NX          = 32,
+    parameter integer NY          = 32,
+    parameter integer NZ          = 16,
+    parameter integer BANKS       = 16,
+    parameter integer BANK_W      = 4,
+    parameter integer BANK_AW     = 10,
+    parameter integer SENS        = 0,
+    parameter integer REC_W       = 269,
+    parameter integer STEPS_LSB   = 10,
+    parameter integer PLANE_W     = 8,
+    // Largest supported values, so the bounds below hold for every build
+    parameter integer LANES       = 4,
+    parameter integer QUEUE_DEPTH = 4,
+    parameter integer RAM_LATENCY = 2
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -64,6 +71,11 @@ module ao_lane_checker #(
     input logic                      bwd_done_last,
     input logic [               1:0] bwd_done_tag
 );
+
+  // The shared header holds every unit's constants, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ao_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [2:0] SLOT_FREE = 3'd0;
   localparam logic [2:0] SLOT_RATIO = 3'd5;
@@ -186,29 +198,29 @@ module ao_lane_checker #(
   // state it must find are registered together and compared a cycle later.
   localparam int SLOTS = 4;
 
-  wire [1:0] img_tag = lan_img_entry[BANK_AW+25+:2];
-  wire [1:0] rat_tag = lan_rat_entry[1:0];
+  wire  [      1:0] img_tag = lan_img_entry[BANK_AW+25+:2];
+  wire  [      1:0] rat_tag = lan_rat_entry[1:0];
 
   logic [SLOTS-1:0] live;
-  logic [      1:0] fwd_starts   [SLOTS];
+  logic [      1:0] fwd_starts                             [SLOTS];
   logic [SLOTS-1:0] fwd_ended;
-  logic [      1:0] ratio_grants [SLOTS];
-  logic [      1:0] ratio_returns[SLOTS];
-  logic [      1:0] bwd_starts   [SLOTS];
+  logic [      1:0] ratio_grants                           [SLOTS];
+  logic [      1:0] ratio_returns                          [SLOTS];
+  logic [      1:0] bwd_starts                             [SLOTS];
   logic [SLOTS-1:0] bwd_ended;
-  logic [     10:0] reads_out    [SLOTS];
+  logic [     10:0] reads_out                              [SLOTS];
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    wire       accept_here = ctl_rec_valid && lan_rec_ready && alloc_tag == 2'(s);
-    wire       fwd_start_here = fwd_start && fwd_queue_head == 2'(s);
-    wire       img_push_here = lan_img_valid != '0 && img_tag == 2'(s);
-    wire       fwd_end_here = fwd_done_valid && fwd_done_last && fwd_done_tag == 2'(s);
-    wire       offer_here = lan_rat_valid && rat_tag == 2'(s);
-    wire       grant_here = rat_grant && offer_here;
-    wire       ratio_return_here = rat_ret_valid && rat_ret_tag == 2'(s);
-    wire       bwd_start_here = bwd_start && bwd_queue_head == 2'(s);
-    wire       bwd_end_here = bwd_done_valid && bwd_done_last && bwd_done_tag == 2'(s);
-    wire       freed_here = live[s] && slot_state[s] == SLOT_FREE;
+    wire accept_here = ctl_rec_valid && lan_rec_ready && alloc_tag == 2'(s);
+    wire fwd_start_here = fwd_start && fwd_queue_head == 2'(s);
+    wire img_push_here = lan_img_valid != '0 && img_tag == 2'(s);
+    wire fwd_end_here = fwd_done_valid && fwd_done_last && fwd_done_tag == 2'(s);
+    wire offer_here = lan_rat_valid && rat_tag == 2'(s);
+    wire grant_here = rat_grant && offer_here;
+    wire ratio_return_here = rat_ret_valid && rat_ret_tag == 2'(s);
+    wire bwd_start_here = bwd_start && bwd_queue_head == 2'(s);
+    wire bwd_end_here = bwd_done_valid && bwd_done_last && bwd_done_tag == 2'(s);
+    wire freed_here = live[s] && slot_state[s] == SLOT_FREE;
     wire [2:0] pushed = 3'(lan_img_valid[0]) + 3'(lan_img_valid[1])
         + 3'(lan_img_valid[2]) + 3'(lan_img_valid[3]);
     logic [2:0] returned;
@@ -257,21 +269,21 @@ module ao_lane_checker #(
         freed_q          <= 1'b0;
       end else begin
         // Events checked against the state they find
-        accept_q       <= accept_here;
-        accept_free_q  <= !live[s] || freed_here;
-        fwd_start_q    <= live[s] && !freed_here && fwd_start_here;
+        accept_q <= accept_here;
+        accept_free_q <= !live[s] || freed_here;
+        fwd_start_q <= live[s] && !freed_here && fwd_start_here;
         fwd_start_ok_q <= fwd_starts[s] == '0;
-        img_push_q     <= live[s] && !freed_here && img_push_here;
-        img_push_ok_q  <= fwd_starts[s] == 2'd1 && !fwd_ended[s];
-        fwd_end_q      <= live[s] && !freed_here && fwd_end_here;
-        fwd_end_ok_q   <= fwd_starts[s] == 2'd1 && !fwd_ended[s];
-        offer_q        <= live[s] && !freed_here && offer_here;
-        offer_ok_q     <= fwd_ended[s] && reads_out[s] == '0 && ratio_grants[s] == '0;
-        bwd_start_q    <= live[s] && !freed_here && bwd_start_here;
+        img_push_q <= live[s] && !freed_here && img_push_here;
+        img_push_ok_q <= fwd_starts[s] == 2'd1 && !fwd_ended[s];
+        fwd_end_q <= live[s] && !freed_here && fwd_end_here;
+        fwd_end_ok_q <= fwd_starts[s] == 2'd1 && !fwd_ended[s];
+        offer_q <= live[s] && !freed_here && offer_here;
+        offer_ok_q <= fwd_ended[s] && reads_out[s] == '0 && ratio_grants[s] == '0;
+        bwd_start_q <= live[s] && !freed_here && bwd_start_here;
         bwd_start_ok_q <= bwd_starts[s] == '0 && (SENS != 0 || ratio_returns[s] == 2'd1);
-        bwd_end_q      <= live[s] && !freed_here && bwd_end_here;
-        bwd_end_ok_q   <= bwd_starts[s] == 2'd1 && !bwd_ended[s];
-        freed_q        <= freed_here;
+        bwd_end_q <= live[s] && !freed_here && bwd_end_here;
+        bwd_end_ok_q <= bwd_starts[s] == 2'd1 && !bwd_ended[s];
+        freed_q <= freed_here;
         freed_ok_q     <= bwd_starts[s] == 2'd1 && bwd_ended[s] && (SENS != 0 ||
             (fwd_starts[s] == 2'd1 && fwd_ended[s] &&
              ratio_grants[s] == 2'd1 && ratio_returns[s] == 2'd1));
@@ -333,8 +345,8 @@ module ao_lane_checker #(
   // ---------------------------------------------------------------------------
   // Each pass serves its records in start order. Image reads and done flags
   // belong to the oldest record in service, and the last done flag ends it.
-  logic [1:0] fwd_served[SLOTS];
-  logic [1:0] bwd_served[SLOTS];
+  logic [1:0] fwd_served                                   [SLOTS];
+  logic [1:0] bwd_served                                   [SLOTS];
   logic [2:0] fwd_in_service;
   logic [2:0] bwd_in_service;
   logic       read_push_q;
@@ -372,10 +384,10 @@ module ao_lane_checker #(
       if (bwd_finish) bwd_served[e] <= bwd_served[e+1];
     end
     if (fwd_start && int'(fwd_in_service) - int'(fwd_finish) < SLOTS) begin
-      fwd_served[2'(fwd_in_service - 3'(fwd_finish))] <= fwd_queue_head;
+      fwd_served[2'(fwd_in_service-3'(fwd_finish))] <= fwd_queue_head;
     end
     if (bwd_start && int'(bwd_in_service) - int'(bwd_finish) < SLOTS) begin
-      bwd_served[2'(bwd_in_service - 3'(bwd_finish))] <= bwd_queue_head;
+      bwd_served[2'(bwd_in_service-3'(bwd_finish))] <= bwd_queue_head;
     end
   end
 
@@ -392,16 +404,148 @@ module ao_lane_checker #(
   a_backward_done_oldest :
   assert property (@(posedge clk) disable iff (!rst_n) bwd_done_q |-> bwd_done_ok_q);
 
+  // ---------------------------------------------------------------------------
+  // Completion bound
+  // ---------------------------------------------------------------------------
+  // The neighbours keep the bounds that their proofs give, and every accepted
+  // record frees its slot within COMPLETE_BOUND cycles of its accept.
+  localparam int CLASS_BANKS = BANKS / 4;
+  localparam int HEAD_WAIT = LANES + CLASS_BANKS - 1
+      + (CLASS_BANKS - 1) * (LANES - 1) * (LANES + 2) / 2;
+  localparam int STEPS_MAX = (NX > NY) ? ((NX > NZ) ? NX : NZ) : ((NY > NZ) ? NY : NZ);
+  localparam int STEP_TIME = 4 * (HEAD_WAIT + 1);
+  localparam int FWD_PIPE = 7;
+  localparam int BWD_PIPE = 11;
+  localparam int FWD_END = FWD_PIPE + 2 + STEPS_MAX * (STEP_TIME + 1);
+  localparam int BWD_END = BWD_PIPE + 2 + STEPS_MAX * (STEP_TIME + 1);
+  localparam int READ_BOUND = QUEUE_DEPTH * HEAD_WAIT + RAM_LATENCY + 2;
+  localparam int SUM_LATENCY = 5;
+  localparam int RATIO_LATENCY = 8 + AO_FNORM_LATENCY + 2 * AO_FMUL_LATENCY + AO_RECIP_LATENCY;
+  localparam int COMPLETE_BOUND = SLOTS * (FWD_END + 1) + READ_BOUND + SUM_LATENCY
+      + (SLOTS * LANES + 1) + (RATIO_LATENCY + 1) + SLOTS * (BWD_END + 1);
+  localparam int AGE_W = $clog2(COMPLETE_BOUND + 2);
+
+  logic [AGE_W-1:0] img_full_run[BANKS];
+  logic [AGE_W-1:0] acc_full_run[BANKS];
+  logic [AGE_W-1:0] fwd_oldest_age;
+  logic [AGE_W-1:0] bwd_oldest_age;
+  logic [AGE_W-1:0] offer_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BANKS; b++) begin
+        img_full_run[b] <= '0;
+        acc_full_run[b] <= '0;
+      end
+      fwd_oldest_age <= '0;
+      bwd_oldest_age <= '0;
+      offer_wait     <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        img_full_run[b] <= arb_img_full[b] ? img_full_run[b] + 1'b1 : '0;
+        acc_full_run[b] <= arb_acc_full[b] ? acc_full_run[b] + 1'b1 : '0;
+      end
+      fwd_oldest_age <= (fwd_in_service == '0 || fwd_finish) ? '0 : fwd_oldest_age + 1'b1;
+      bwd_oldest_age <= (bwd_in_service == '0 || bwd_finish) ? '0 : bwd_oldest_age + 1'b1;
+      offer_wait     <= (lan_rat_valid && !rat_grant) ? offer_wait + 1'b1 : '0;
+    end
+  end
+
+  // Bounds kept by the neighbours
+  for (genvar b = 0; b < BANKS; b++) begin : g_full
+    // The sens build has no image arbiter and ties its full flags high
+    if (SENS == 0) begin : g_image
+      a_img_full_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          arb_img_full[b] |-> img_full_run[b] < AGE_W'(HEAD_WAIT));
+    end
+
+    a_acc_full_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        arb_acc_full[b] |-> acc_full_run[b] < AGE_W'(HEAD_WAIT));
+  end
+
+  a_grant_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lan_rat_valid && offer_wait >= AGE_W'(LANES - 1) |-> rat_grant);
+
+  // Bounds kept by the passes
+  a_forward_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_in_service == '0 && !fwd_queue_empty |-> fwd_start);
+
+  a_backward_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bwd_in_service == '0 && !bwd_queue_empty |-> bwd_start);
+
+  a_forward_oldest_age :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_oldest_age < AGE_W'(FWD_END));
+
+  a_backward_oldest_age :
+  assert property (@(posedge clk) disable iff (!rst_n) bwd_oldest_age < AGE_W'(BWD_END));
+
+  // Read returns, ratio latency and completion per slot
+  for (genvar s = 0; s < SLOTS; s++) begin : g_age
+    logic [AGE_W-1:0] push_age;
+    logic [AGE_W-1:0] ratio_age;
+    logic             ratio_busy;
+    logic [AGE_W-1:0] record_age;
+
+    wire              push_here = lan_img_valid != '0 && img_tag == 2'(s);
+    wire              grant_here = rat_grant && lan_rat_valid && rat_tag == 2'(s);
+    wire              return_here = rat_ret_valid && rat_ret_tag == 2'(s);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        push_age   <= '1;
+        ratio_age  <= '0;
+        ratio_busy <= 1'b0;
+        record_age <= '0;
+      end else begin
+        if (push_here) push_age <= AGE_W'(1);
+        else if (push_age != '1) push_age <= push_age + 1'b1;
+        if (grant_here) begin
+          ratio_busy <= 1'b1;
+          ratio_age  <= AGE_W'(1);
+        end else if (return_here) begin
+          ratio_busy <= 1'b0;
+          ratio_age  <= '0;
+        end else if (ratio_busy) begin
+          ratio_age <= ratio_age + 1'b1;
+        end
+        if (ctl_rec_valid && lan_rec_ready && alloc_tag == 2'(s)) record_age <= '0;
+        else if (live[s] && slot_state[s] != SLOT_FREE) record_age <= record_age + 1'b1;
+      end
+    end
+
+    if (SENS == 0) begin : g_recon
+      a_read_return_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          push_age > AGE_W'(READ_BOUND) |-> reads_out[s] == '0);
+
+      a_ratio_latency :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          return_here == (ratio_busy && ratio_age == AGE_W'(RATIO_LATENCY)));
+    end
+
+    a_complete_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        live[s] |-> record_age < AGE_W'(COMPLETE_BOUND));
+  end
+
 endmodule
 
 bind ao_lane ao_lane_checker #(
-    .BANKS  (BANKS),
-    .BANK_W (BANK_W),
-    .BANK_AW(BANK_AW),
-    .SENS   (SENS),
-    .REC_W  (AO_REC_W),
+    .NX       (NX),
+    .NY       (NY),
+    .NZ       (NZ),
+    .BANKS    (BANKS),
+    .BANK_W   (BANK_W),
+    .BANK_AW  (BANK_AW),
+    .SENS     (SENS),
+    .REC_W    (AO_REC_W),
     .STEPS_LSB(AO_REC_STEPS_LSB),
-    .PLANE_W(AO_PLANE_W)
+    .PLANE_W  (AO_PLANE_W)
 ) u_lane_checker (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -8,9 +8,9 @@ FORMAL_PROOFS        := arbiter rmw control screen lane
 FORMAL_TASKS_arbiter := iter1 iter2 wide_iter1 wide_iter2 cover_iter1 cover_iter2 cover_wide
 FORMAL_TASKS_rmw     := lat1 lat2 cover_lat1 cover_lat2
 FORMAL_TASKS_control := drain cover
-FORMAL_TASKS_screen  := forward cover
+FORMAL_TASKS_screen  := forward forward_sens cover cover_sens
 FORMAL_TASKS_lane    := slot engine_fwd engine_bwd bounded cover_slot cover_real \
-                        cover_engine_fwd cover_engine_bwd
+                        cover_engine_fwd cover_engine_bwd bound_fwd bound_bwd complete cover_complete
 
 FORMAL_RUNS := $(foreach p,$(FORMAL_PROOFS),$(addprefix formal-$(p)-,$(FORMAL_TASKS_$(p))))
 

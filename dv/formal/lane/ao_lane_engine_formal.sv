@@ -8,7 +8,9 @@ module ao_lane_engine_formal #(
     parameter int BANKS    = 4,
     parameter int BANK_W   = $clog2(BANKS),
     parameter int BANK_AW  = $clog2(NX * NY * NZ / BANKS),
-    parameter int BACKWARD = 0
+    parameter int LANES    = 2,
+    parameter int BACKWARD = 0,
+    parameter int BOUND    = 0
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -30,28 +32,28 @@ module ao_lane_engine_formal #(
   // ---------------------------------------------------------------------------
   // Stepper and its step buffer
   // ---------------------------------------------------------------------------
-  logic                            stp_ready;
-  logic                            stp_issue;
-  logic                            stp_busy;
-  logic                            stp_go;
-  logic [                     6:0] stp_tof_index;
-  logic                            stp_out_valid;
-  logic [            AO_TAG_W-1:0] stp_out_tag;
-  logic                            stp_out_last;
-  logic [            AO_PORTS-1:0] stp_out_mask;
-  logic [     AO_PORTS*BANK_W-1:0] stp_out_bank;
-  logic [    AO_PORTS*BANK_AW-1:0] stp_out_addr;
+  logic stp_ready;
+  logic stp_issue;
+  logic stp_busy;
+  logic stp_go;
+  logic [6:0] stp_tof_index;
+  logic stp_out_valid;
+  logic [AO_TAG_W-1:0] stp_out_tag;
+  logic stp_out_last;
+  logic [AO_PORTS-1:0] stp_out_mask;
+  logic [AO_PORTS*BANK_W-1:0] stp_out_bank;
+  logic [AO_PORTS*BANK_AW-1:0] stp_out_addr;
   logic [AO_PORTS*AO_WEIGHT_W-1:0] stp_out_weight;
-  logic [            AO_PORTS-1:0] push_valid;
-  logic [            AO_TAG_W-1:0] push_tag;
-  logic                            done_valid;
-  logic [            AO_TAG_W-1:0] done_tag;
-  logic                            done_last;
-  logic                            engine_empty;
+  logic [AO_PORTS-1:0] push_valid;
+  logic [AO_TAG_W-1:0] push_tag;
+  logic done_valid;
+  logic [AO_TAG_W-1:0] done_tag;
+  logic done_last;
+  logic engine_empty;
 
   // The lane has four slots, so at most four records are in service
   logic [SERVED_W-1:0] served_count;
-  wire                 start = stp_ready && start_request && served_count < SERVED_W'(AO_SLOTS);
+  wire start = stp_ready && start_request && served_count < SERVED_W'(AO_SLOTS);
 
   ao_stepper #(
       .NX     (NX),
@@ -89,17 +91,19 @@ module ao_lane_engine_formal #(
   localparam int PIPE = (BACKWARD == 0) ? 7 : 11;
   localparam int ITEMS = 1 + DEPTH + PIPE;
 
-  logic [   ITEMS-1:0] item_valid;
-  logic [AO_TAG_W-1:0] item_tag  [ITEMS];
-  logic [   ITEMS-1:0] item_last;
-  logic [         4:0] buffer_count;
-  logic [         3:0] buffer_read;
-  logic [         3:0] buffer_write;
-  logic [         4:0] credits_used;
+  logic [          ITEMS-1:0] item_valid;
+  logic [       AO_TAG_W-1:0] item_tag     [ITEMS];
+  logic [          ITEMS-1:0] item_last;
+  logic [                4:0] buffer_count;
+  logic [                3:0] buffer_read;
+  logic [                3:0] buffer_write;
+  logic [                4:0] credits_used;
+  logic [                3:0] head_rem;
+  logic [AO_PORTS*BANK_W-1:0] head_bank;
 
   if (BACKWARD == 0) begin : g_forward
-    logic [    AO_PORTS*BANK_W-1:0] push_bank;
-    logic [   AO_PORTS*BANK_AW-1:0] push_addr;
+    logic [     AO_PORTS*BANK_W-1:0] push_bank;
+    logic [    AO_PORTS*BANK_AW-1:0] push_addr;
     logic [AO_PORTS*AO_WEIGHT_W-1:0] push_data;
 
     ao_lane_issue #(
@@ -152,9 +156,11 @@ module ao_lane_engine_formal #(
       buffer_read  = 4'(u_issue.u_fifo.fifo_read_ptr);
       buffer_write = 4'(u_issue.u_fifo.fifo_write_ptr);
       credits_used = 5'(u_issue.iss_used);
+      head_rem     = u_issue.iss_head_rem;
+      head_bank    = u_issue.iss_head_bank;
     end
   end else begin : g_backward
-    logic [           AO_PORTS*BANK_W-1:0] push_bank;
+    logic [            AO_PORTS*BANK_W-1:0] push_bank;
     logic [AO_PORTS*(BANK_AW+AO_ACC_W)-1:0] push_entry;
 
     ao_lane_inc #(
@@ -217,10 +223,12 @@ module ao_lane_engine_formal #(
       item_valid[4+DEPTH] = u_inc.valid_b0;
       item_tag[4+DEPTH]   = u_inc.tag_b0;
       item_last[4+DEPTH]  = u_inc.last_b0;
-      buffer_count = 5'(u_inc.u_issue.u_fifo.fifo_count);
-      buffer_read  = 4'(u_inc.u_issue.u_fifo.fifo_read_ptr);
-      buffer_write = 4'(u_inc.u_issue.u_fifo.fifo_write_ptr);
-      credits_used = 5'(u_inc.u_issue.iss_used);
+      buffer_count        = 5'(u_inc.u_issue.u_fifo.fifo_count);
+      buffer_read         = 4'(u_inc.u_issue.u_fifo.fifo_read_ptr);
+      buffer_write        = 4'(u_inc.u_issue.u_fifo.fifo_write_ptr);
+      credits_used        = 5'(u_inc.u_issue.iss_used);
+      head_rem            = u_inc.u_issue.iss_head_rem;
+      head_bank           = u_inc.u_issue.iss_head_bank;
     end
   end
 
@@ -261,12 +269,12 @@ module ao_lane_engine_formal #(
     if (start) assume (start_rec[AO_REC_STEPS_LSB+:AO_PLANE_W] != '0);
   end
 
-  wire checking = started && rst_n;
+  wire                 checking = started && rst_n;
 
   // ---------------------------------------------------------------------------
   // Records in service, oldest first
   // ---------------------------------------------------------------------------
-  logic [AO_TAG_W-1:0] served[AO_SLOTS];
+  logic [AO_TAG_W-1:0] served                           [AO_SLOTS];
   wire                 finish = done_valid && done_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -290,7 +298,7 @@ module ao_lane_engine_formal #(
     if (checking) begin
       if (push_valid != '0) assert (served_count != '0 && push_tag == served[0]);
       if (done_valid) assert (served_count != '0 && done_tag == served[0]);
-      if (engine_empty && !stp_busy) assert (served_count == '0);
+      assert ((engine_empty && !stp_busy) == (served_count == '0));
     end
   end
 
@@ -340,6 +348,118 @@ module ao_lane_engine_formal #(
       assert (credits_used <= 5'(DEPTH));
       for (int e = 1; e <= DEPTH; e++) begin
         assert (item_valid[e] == (5'(e - 1) < buffer_count));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Service time bound
+  // ---------------------------------------------------------------------------
+  // With BOUND set, a bank full flag stays high for at most HEAD_WAIT cycles in
+  // a row, which the arbiter proof gives, and a record has at most one step per
+  // plane of its axis. The oldest record in service then ends within END_BOUND
+  // cycles of becoming the oldest, and the stepper is ready whenever no record
+  // is in service.
+  localparam int CLASS_BANKS = BANKS / AO_PORTS;
+  localparam int HEAD_WAIT = LANES + CLASS_BANKS - 1
+      + (CLASS_BANKS - 1) * (LANES - 1) * (LANES + 2) / 2;
+  localparam int STEPS_MAX = (NX > NY) ? ((NX > NZ) ? NX : NZ) : ((NY > NZ) ? NY : NZ);
+  localparam int STEP_TIME = AO_PORTS * (HEAD_WAIT + 1);
+  localparam int END_BOUND = PIPE + 2 + STEPS_MAX * (STEP_TIME + 1);
+  localparam int AGE_W = $clog2(END_BOUND + 2);
+
+  if (BOUND != 0) begin : g_bound
+    logic [AGE_W-1:0] full_run[BANKS];
+    logic [AGE_W-1:0] oldest_age;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int b = 0; b < BANKS; b++) full_run[b] <= '0;
+        oldest_age <= '0;
+      end else begin
+        for (int b = 0; b < BANKS; b++) begin
+          full_run[b] <= bank_full[b] ? full_run[b] + 1'b1 : '0;
+        end
+        oldest_age <= (served_count == '0 || finish) ? '0 : oldest_age + 1'b1;
+      end
+    end
+
+    always_comb begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (bank_full[b]) assume (full_run[b] < AGE_W'(HEAD_WAIT));
+      end
+      if (start) assume (start_rec[AO_REC_STEPS_LSB+:AO_PLANE_W] <= AO_PLANE_W'(STEPS_MAX));
+    end
+
+    // Remaining time of the oldest record: the cycles until its last step
+    // reaches the step buffer, plus STEP_TIME for each of its steps behind
+    // the head step and what the head step still needs. An empty head costs
+    // one cycle to load. The first pending corner of the head waits only for
+    // its bank's full flag.
+    localparam int LEFT_W = 16;
+
+    logic [LEFT_W-1:0] arrive_left;
+    logic [LEFT_W-1:0] steps_left;
+    logic [LEFT_W-1:0] head_left;
+    logic [LEFT_W-1:0] time_left;
+    logic [LEFT_W-1:0] region_steps [AO_SLOTS];
+    logic [       2:0] region;
+    logic [       2:0] first_corner;
+    logic [BANK_W-1:0] first_bank;
+
+    always_comb begin
+      arrive_left = '0;
+      steps_left  = '0;
+      region      = '0;
+      for (int r = 0; r < AO_SLOTS; r++) region_steps[r] = '0;
+      for (int e = 0; e < ITEMS; e++) begin
+        if (item_valid[e]) begin
+          for (int r = 0; r < AO_SLOTS; r++) begin
+            if (region == 3'(r)) region_steps[r] = region_steps[r] + 1'b1;
+          end
+          if (region == '0 && e > 0) steps_left = steps_left + 1'b1;
+          if (region == '0 && item_last[e] && e > DEPTH) arrive_left = LEFT_W'(e - DEPTH);
+          if (item_last[e]) region = region + 1'b1;
+        end
+      end
+      if (u_stepper.stp_active) begin
+        for (int r = 0; r < AO_SLOTS; r++) begin
+          if (region == 3'(r)) region_steps[r] = region_steps[r] + LEFT_W'(u_stepper.stp_left);
+        end
+        if (region == '0) begin
+          steps_left  = steps_left + LEFT_W'(u_stepper.stp_left);
+          arrive_left = LEFT_W'(u_stepper.stp_left) + LEFT_W'(PIPE);
+        end
+      end
+
+      first_corner = 3'(AO_PORTS);
+      for (int c = AO_PORTS - 1; c >= 0; c--) begin
+        if (head_rem[c]) first_corner = 3'(c);
+      end
+      first_bank = '0;
+      for (int c = 0; c < AO_PORTS; c++) begin
+        if (first_corner == 3'(c)) first_bank = head_bank[c*BANK_W+:BANK_W];
+      end
+      if (!item_valid[0]) begin
+        head_left = (steps_left != '0) ? LEFT_W'(1) : '0;
+      end else if (head_rem == '0) begin
+        head_left = LEFT_W'(1);
+      end else begin
+        head_left = LEFT_W'($countones(head_rem) - 1) * LEFT_W'(HEAD_WAIT + 1) +
+            (bank_full[first_bank] ? LEFT_W'(HEAD_WAIT + 1) - LEFT_W'(full_run[first_bank]) :
+             LEFT_W'(1));
+      end
+      time_left = LEFT_W'(oldest_age) + arrive_left + head_left + steps_left * LEFT_W'(STEP_TIME);
+    end
+
+    always_comb begin
+      if (checking) begin
+        if (served_count == '0) assert (stp_ready);
+        assert (oldest_age < AGE_W'(END_BOUND));
+        if (served_count != '0) assert (time_left <= LEFT_W'(END_BOUND - 1));
+        for (int r = 0; r < AO_SLOTS; r++) assert (region_steps[r] <= LEFT_W'(STEPS_MAX));
+        if (u_stepper.stp_active) assert (u_stepper.stp_left <= AO_PLANE_W'(STEPS_MAX));
+        assert (STEPS_MAX < DEPTH);
       end
     end
   end
