@@ -27,6 +27,7 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert",
 RUN_ARGS = ["+verilator+error+limit+100"]
 BUILD_TIMEOUT_S = 3600
 RUN_TIMEOUT_S = 1800
+BUILD_JOBS = 2
 LIMIT_PCT = 90.0
 
 
@@ -36,10 +37,7 @@ LIMIT_PCT = 90.0
 def build_key(test):
     defines = tuple(sorted(d for d in test.get("defines", "").split(",") if d))
     if test["kind"] == "case":
-        sens = "AO_SENS" in defines
-        files = [run_tests.SENS_FILES if sens else run_tests.TOP_FILES[0]]
-        files += run_tests.TOP_FILES[1:]
-        return ("tb_top", tuple(files), defines)
+        return ("tb_top", tuple(run_tests.top_files(defines)), defines)
     return (test["top"], tuple(test["files"].split(",")), defines)
 
 
@@ -56,7 +54,7 @@ def build(key, out, jobs):
                        "--build-jobs", str(jobs)]
     cmd += ["+define+" + d for d in defines]
     for path in files:
-        cmd += ["-f", path]
+        cmd += ["-f", path] if path.endswith(".f") else [path]
     cmd += COVER_FILES.get(top, [])
     log_path = folder + ".log"
     start = time.time()
@@ -102,8 +100,9 @@ def run(test, binary, out):
     seed = test.get("seed", "1")
     cmd = [binary] + [p for p in test.get("plusargs", "").split(",") if p]
     if test["kind"] == "case":
-        case_dir = os.path.join(out, "cases", test["case"])
+        case_dir = run_tests.case_dir(out, test["case"])
         cmd.append("+case=" + os.path.join(case_dir, "script.txt"))
+        cmd.append("+ratio_log=" + run_tests.ratio_log(test, out))
         cmd.append("+seed=" + seed)
     if test.get("init") == "random":
         cmd.append("+verilator+rand+reset+2")
@@ -115,11 +114,17 @@ def run(test, binary, out):
                                 timeout=RUN_TIMEOUT_S)
         text = result.stdout + result.stderr
         ok = run_passed(text, result.returncode)
+        if ok and test["kind"] == "case":
+            ok, report = run_tests.ratio_check(test, out)
+            text += report
     except subprocess.TimeoutExpired:
         text, ok = "time-out after %d s\n" % RUN_TIMEOUT_S, False
     if ok and not (os.path.isfile(data) and os.path.getsize(data) > 0):
         text += "no coverage file written\n"
         ok = False
+    # A failed run counts nothing, so its coverage file is removed.
+    if not ok and os.path.exists(data):
+        os.remove(data)
     with open(log_path, "w") as handle:
         handle.write(" ".join(cmd) + "\n" + text)
     return name, ok, time.time() - start, text
@@ -280,6 +285,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--suite", default="dv/tests/suite.txt")
+    parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--exclude", default="dv/coverage/exclusions.txt")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -310,48 +316,75 @@ def main():
     if args.only:
         wanted = set(args.only.split(","))
         tests = [t for t in tests if t["name"] in wanted]
+    known = {row[0] for row in run_tests.read_table(
+        os.path.join(ROOT, args.known))}
+    known_failed = set()
     failures = []
 
     # -------------------------------------------------------------------------
     # Cases, builds and runs
     # -------------------------------------------------------------------------
     if not args.report_only:
-        for name in sorted({t["case"] for t in tests if t["kind"] == "case"}):
+        cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"))
+                 for t in tests if t["kind"] == "case"}
+
+        def write(name):
             try:
-                run_tests.generate_case(name, out)
+                run_tests.generate_case(name, out, *cases[name])
+                return None
             except (RuntimeError, subprocess.TimeoutExpired) as error:
-                failures.append("generate " + name)
-                print("FAIL generate %s\n%s" % (name, error))
-        tests = [t for t in tests
-                 if "generate " + t.get("case", "") not in failures]
+                return error
 
-        keys = sorted({build_key(t) for t in tests})
-        per_build = max(2, args.jobs // 2)
-        binaries = {}
-        with concurrent.futures.ThreadPoolExecutor(len(keys) or 1) as pool:
-            for key, ok, binary, log_path, seconds in pool.map(
-                    lambda k: build(k, out, per_build), keys):
-                if ok:
-                    binaries[key] = binary
-                    print("BUILT %-40s %6.1f s" % (build_name(key), seconds))
-                else:
-                    failures.append("build " + build_name(key))
-                    print("FAIL build %-35s %6.1f s, see %s"
-                          % (build_name(key), seconds, log_path))
-
-        runnable = [t for t in tests if build_key(t) in binaries]
-        for test in tests:
-            if build_key(test) not in binaries:
-                failures.append(test["name"])
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for name, ok, seconds, text in pool.map(
-                    lambda t: run(t, binaries[build_key(t)], out), runnable):
-                if ok:
-                    print("PASS %-40s %6.1f s" % (name, seconds))
-                else:
-                    failures.append(name)
-                    tail = "\n".join(text.strip().splitlines()[-10:])
-                    print("FAIL %-40s %6.1f s\n%s" % (name, seconds, tail))
+            for name, error in zip(sorted(cases),
+                                   pool.map(write, sorted(cases))):
+                if error is not None:
+                    failures.append("generate " + name)
+                    print("FAIL generate %s\n%s" % (name, error))
+        for test in tests:
+            if "generate " + test.get("case", "") in failures:
+                failures.append(test["name"])
+        tests = [t for t in tests if t["name"] not in failures]
+
+        # Each build compiles on two jobs, and the runs of a build start as
+        # soon as it is done, so that the long builds overlap the short runs.
+        keys = sorted({build_key(t) for t in tests})
+        keys.sort(key=lambda k: -sum(build_key(t) == k for t in tests))
+        builders = concurrent.futures.ThreadPoolExecutor(
+            max(1, args.jobs // BUILD_JOBS))
+        runners = concurrent.futures.ThreadPoolExecutor(args.jobs)
+        pending = [builders.submit(build, key, out, BUILD_JOBS)
+                   for key in keys]
+        started = []
+        for future in concurrent.futures.as_completed(pending):
+            key, ok, binary, log_path, seconds = future.result()
+            if not ok:
+                failures.append("build " + build_name(key))
+                print("FAIL build %-35s %6.1f s, see %s"
+                      % (build_name(key), seconds, log_path), flush=True)
+                for test in tests:
+                    if build_key(test) == key:
+                        failures.append(test["name"])
+                continue
+            print("BUILT %-40s %6.1f s" % (build_name(key), seconds),
+                  flush=True)
+            started += [runners.submit(run, t, binary, out) for t in tests
+                        if build_key(t) == key]
+        builders.shutdown()
+        for future in concurrent.futures.as_completed(started):
+            name, ok, seconds, text = future.result()
+            if ok:
+                print("PASS %-40s %6.1f s" % (name, seconds), flush=True)
+            elif name in known:
+                known_failed.add(name)
+                print("KNOWN %-39s %6.1f s (listed known issue, not merged)"
+                      % (name, seconds), flush=True)
+            else:
+                failures.append(name)
+                tail = "\n".join(text.strip().splitlines()[-10:])
+                print("FAIL %-40s %6.1f s\n%s" % (name, seconds, tail),
+                      flush=True)
+        runners.shutdown()
 
     # -------------------------------------------------------------------------
     # Merge
@@ -360,7 +393,8 @@ def main():
     data = [d for d in data if os.path.isfile(d)]
     for test in tests:
         path = os.path.join(out, "runs", test["name"] + ".dat")
-        if not os.path.isfile(path) and test["name"] not in failures:
+        if not os.path.isfile(path) and test["name"] not in failures \
+                and test["name"] not in known_failed:
             failures.append(test["name"])
             print("FAIL %s: no coverage file" % test["name"])
     merged = os.path.join(out, "merged.dat")
