@@ -409,53 +409,83 @@ module ao_sweep #(
     end
   end
 
-  reg [FIFO_W-1:0] fifo_mem[0:FIFO_DEPTH-1];
+  // The buffer is a RAM behind the wrapper, because the sens build's depth
+  // passes the flop limit. Its read latency is hidden by a two-word head
+  // queue, which a read enters only while the queue will have room for it.
+  localparam integer HEAD_W = 2;
+  localparam [HEAD_W-1:0] HEAD_FULL = 2'd2;
+
   reg [FIFO_AW-1:0] fifo_wr_ptr;
   reg [FIFO_AW-1:0] fifo_rd_ptr;
-  reg [CREDIT_W-1:0] fifo_count;
-  wire [FIFO_W-1:0] fifo_head;
+  reg [CREDIT_W-1:0] fifo_stored;
+  reg fifo_rd_pending;
+  reg [HEAD_W-1:0] head_fill;
+  reg [FIFO_W-1:0] head_word[0:1];
+  wire [FIFO_W-1:0] fifo_rd_data;
+  wire [HEAD_W-1:0] head_kept;
+  wire fifo_rd_en;
 
-  reg [FIFO_W-1:0] fifo_head_mux;
-  integer fifo_entry;
+  // Words held, for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CREDIT_W-1:0] fifo_count = fifo_stored + {{(CREDIT_W - 1) {1'b0}}, fifo_rd_pending}
+      + {{(CREDIT_W - HEAD_W) {1'b0}}, head_fill};
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Select the head by comparison, because the depth is not a power of two
-  always @(*) begin
-    fifo_head_mux = {FIFO_W{1'b0}};
-    for (fifo_entry = 0; fifo_entry < FIFO_DEPTH; fifo_entry = fifo_entry + 1) begin
-      if (fifo_rd_ptr == fifo_entry[FIFO_AW-1:0]) begin
-        fifo_head_mux = fifo_mem[fifo_entry];
-      end
-    end
-  end
+  assign head_kept = head_fill - {{(HEAD_W - 1) {1'b0}}, out_pop};
+  assign fifo_rd_en = (fifo_stored != {CREDIT_W{1'b0}})
+      && (head_kept + {{(HEAD_W - 1) {1'b0}}, fifo_rd_pending} < HEAD_FULL);
 
-  assign fifo_head = fifo_head_mux;
-  assign m_axis_image_tvalid = (fifo_count != {CREDIT_W{1'b0}});
-  assign m_axis_image_tdata = fifo_head[AO_BEAT_W-1:0];
-  assign m_axis_image_tlast = fifo_head[AO_BEAT_W];
+  ao_ram_1r1w #(
+      .WIDTH  (FIFO_W),
+      .DEPTH  (FIFO_DEPTH),
+      .LATENCY(1)
+  ) u_fifo_ram (
+      .clk        (clk),
+      .ram_rd_en  (fifo_rd_en),
+      .ram_rd_addr(fifo_rd_ptr),
+      .ram_rd_data(fifo_rd_data),
+      .ram_wr_en  (out_valid),
+      .ram_wr_addr(fifo_wr_ptr),
+      .ram_wr_data({last_pipe[PIPE_LATENCY], result_voxels}),
+      .ram_wr_mask({FIFO_W{1'b1}})
+  );
+
+  assign m_axis_image_tvalid = (head_fill != {HEAD_W{1'b0}});
+  assign m_axis_image_tdata = head_word[0][AO_BEAT_W-1:0];
+  assign m_axis_image_tlast = head_word[0][AO_BEAT_W];
   assign out_pop = m_axis_image_tvalid && m_axis_image_tready;
   assign out_pop_last = out_pop && m_axis_image_tlast;
 
+  // Head queue
   always @(posedge clk) begin
-    if (out_valid) begin
-      fifo_mem[fifo_wr_ptr] <= {last_pipe[PIPE_LATENCY], result_voxels};
+    if (out_pop) begin
+      head_word[0] <= head_word[1];
+    end
+    if (fifo_rd_pending) begin
+      head_word[head_kept[0]] <= fifo_rd_data;
     end
   end
 
+  // Pointers, counts and credits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_wr_ptr <= {FIFO_AW{1'b0}};
-      fifo_rd_ptr <= {FIFO_AW{1'b0}};
-      fifo_count  <= {CREDIT_W{1'b0}};
-      credit      <= CREDIT_FULL;
+      fifo_wr_ptr     <= {FIFO_AW{1'b0}};
+      fifo_rd_ptr     <= {FIFO_AW{1'b0}};
+      fifo_stored     <= {CREDIT_W{1'b0}};
+      fifo_rd_pending <= 1'b0;
+      head_fill       <= {HEAD_W{1'b0}};
+      credit          <= CREDIT_FULL;
     end else begin
       if (out_valid) begin
         fifo_wr_ptr <= (fifo_wr_ptr == FIFO_LAST) ? {FIFO_AW{1'b0}} : fifo_wr_ptr + 1'b1;
       end
-      if (out_pop) begin
+      if (fifo_rd_en) begin
         fifo_rd_ptr <= (fifo_rd_ptr == FIFO_LAST) ? {FIFO_AW{1'b0}} : fifo_rd_ptr + 1'b1;
       end
-      fifo_count <= fifo_count + {{(CREDIT_W - 1) {1'b0}}, out_valid}
-          - {{(CREDIT_W - 1) {1'b0}}, out_pop};
+      fifo_stored <= fifo_stored + {{(CREDIT_W - 1) {1'b0}}, out_valid}
+          - {{(CREDIT_W - 1) {1'b0}}, fifo_rd_en};
+      fifo_rd_pending <= fifo_rd_en;
+      head_fill <= head_kept + {{(HEAD_W - 1) {1'b0}}, fifo_rd_pending};
       credit <= credit - {{(CREDIT_W - 1) {1'b0}}, issue} + {{(CREDIT_W - 1) {1'b0}}, out_pop};
     end
   end
