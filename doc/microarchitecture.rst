@@ -208,7 +208,7 @@ listed in the next table.
    length        28      35, 42        8       L
    ============= ======= ============= ======= =====================================
 
-No stage holds more than one level of multiplication or one carry chain.
+No stage holds more than one level of multiplication.
 Products wider than about 16 x 16 bits are formed by ``ao_setup_mul`` in three
 stages. It cuts each signed operand into low and high halves and multiplies
 the unsigned pieces, so that no multiplier sees a sign extension. A negative
