@@ -761,7 +761,7 @@ CTRL.COUNTER_CLEAR. Counter n is at 0x0100 + 4n. A counter shows an event
 at most 16 cycles after the word that caused it was taken, or after the sweep
 or drain step that caused it ended. EMPTY_RANGE is the exception, because the
 step range is known only at the end of the LOR setup. It shows an event at
-most RAM_LATENCY + 48 cycles after the screen takes the word.
+most RAM_LATENCY + 48 cycles after the LOR setup takes the event.
 
 .. table:: Counters
 
