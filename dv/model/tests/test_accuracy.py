@@ -43,7 +43,8 @@ def check_script(tmp_path):
                 "mem_wr_err", "mem_rd_err", "events", "invsens", "expect",
                 "wait_events", "wait_out", "wait_state", "wait", "counter",
                 "irq", "end", "reset_at", "bg_mem_wr", "bg_mem_rd",
-                "wait_bg", "pace"}
+                "wait_bg", "pace", "deposit", "rw", "rw_err", "mem_mix",
+                "mem_rw", "contended", "first_offer"}
     lines = (tmp_path / "script.txt").read_text().splitlines()
     assert lines[0].startswith("# case") and lines[1].startswith("reset ")
     assert lines[-1] == "end"
