@@ -253,6 +253,13 @@ which are decimal. The commands are listed below.
                                      received
    ``wait_state STATE``              poll STATUS until STATE is reached
    ``wait CYCLES``                   wait CYCLES cycles
+   ``pace GAP STALL``                from now on, valid gaps of GAP percent on
+                                     the event and inverse sensitivity
+                                     streams and ready stalls of STALL
+                                     percent on the image stream (0 to 90)
+   ``deposit INDEX VALUE``           overwrite counter INDEX with VALUE for
+                                     one cycle from the testbench, to reach
+                                     its saturation
    ``counter INDEX VALUE``           read counter INDEX and compare with VALUE
    ``irq LEVEL``                     compare ``irq`` with LEVEL (0 or 1)
    ``end``                           wait for background work, end the script
