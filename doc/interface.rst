@@ -525,6 +525,11 @@ units of section 6.4. FLOOR must be set at or above the expected count that
 this bound gives for the factors in use, so that every event below it is
 clamped rather than trusted.
 
+The per-event target holds only under this rule. The largest FLOOR is 16
+counts, so at the pnr size the rule can be kept only while the largest voxel
+stays below about 3.7 in image units. Past that, or with a FLOOR below the
+rule, an event above FLOOR can miss the target.
+
 7 Control, Ordering and Errors
 ==============================
 
