@@ -20,27 +20,23 @@ set macro_width  8.360
 set macro_height 33.600
 set pair_gap     4.0
 set row_gap      4.0
-set site_width   0.054
-set row_height   0.270
+set edge_gap     0.5
 
 set pair_width  [expr {2 * $macro_width + $pair_gap}]
 set row_pitch   [expr {$macro_height + $row_gap}]
 set bank_count  16
 set bank_pitch  [expr {($core_right - $core_left) / ($bank_count / 2)}]
 
-proc snap {value step} {
-  return [expr {round($value / $step) * $step}]
-}
-
 # Left macro of a pair keeps its pins on the west edge, the right one is
-# mirrored so that its pins face east.
+# mirrored so that its pins face east. place_macro moves each macro onto the
+# routing tracks of its pin layer, because a pin off its tracks has no access
+# point for the router.
 proc place_pair_slot {inst left low side} {
-  global macro_width pair_gap site_width row_height dbu
-  set x [snap [expr {$left + $side * ($macro_width + $pair_gap)}] $site_width]
-  set y [snap $low $row_height]
-  $inst setOrient [expr {$side == 0 ? "R0" : "MY"}]
-  $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
-  $inst setPlacementStatus FIRM
+  global macro_width pair_gap
+  set x [format %.3f [expr {$left + $side * ($macro_width + $pair_gap)}]]
+  set y [format %.3f $low]
+  place_macro -macro_name [$inst getName] -location [list $x $y] \
+    -orientation [expr {$side == 0 ? "R0" : "MY"}]
 }
 
 # -----------------------------------------------------------------------------
@@ -67,9 +63,9 @@ foreach inst [$block getInsts] {
     set column [expr {$bank % ($bank_count / 2)}]
     set left [expr {$core_left + ($column + 0.5) * $bank_pitch - $pair_width / 2}]
     if {$bank < $bank_count / 2} {
-      set low [expr {$core_low + $row * $row_pitch}]
+      set low [expr {$core_low + $edge_gap + $row * $row_pitch}]
     } else {
-      set low [expr {$core_high - ($row + 1) * $row_pitch + $row_gap}]
+      set low [expr {$core_high - $edge_gap - ($row + 1) * $row_pitch + $row_gap}]
     }
     place_pair_slot $inst $left $low $side
     incr placed
@@ -81,7 +77,7 @@ foreach inst [$block getInsts] {
   # ---------------------------------------------------------------------------
   # The in-ring table and the setup FIFO sit on the west side between the
   # two bank rows, the table nearer the edge.
-  if {[regexp {^u_setup\.u_(inring|fifo)\..*g_tile\[(\d+)\]\.g_column\[(\d+)\]} $name -> kind tile column]} {
+  if {[regexp {^u_setup\..*u_(inring|fifo)\..*g_tile\[(\d+)\]\.g_column\[(\d+)\]} $name -> kind tile column]} {
     set slot [expr {$kind eq "inring" ? $tile : $column}]
     set pair_column [expr {$kind eq "inring" ? 0 : 1}]
     set left [expr {$core_left + 0.5 * $bank_pitch - $pair_width / 2 + $pair_column * $bank_pitch}]
