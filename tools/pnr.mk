@@ -16,7 +16,7 @@ PNR_FLOW_DIR  := $(PNR_DIR)/flow
 PNR_REPORTS   := $(PNR_FLOW_DIR)/reports/asap7/ao_recon_pnr/base
 PNR_LOGS      := $(PNR_FLOW_DIR)/logs/asap7/ao_recon_pnr/base
 
-.PHONY: pnr pnr-synth pnr-flow pnr-report
+.PHONY: pnr pnr-synth pnr-flow pnr-flow-resume pnr-report
 
 pnr: pnr-synth pnr-flow pnr-report
 
@@ -36,19 +36,29 @@ pnr-synth:
 # -----------------------------------------------------------------------------
 # Every run starts from an empty flow folder, because the flow would
 # otherwise keep stages built from an older netlist.
-pnr-flow:
-	test -s $(PNR_NETLIST)
-	rm -rf $(PNR_FLOW_DIR)
-	mkdir -p $(PNR_FLOW_DIR)
-	/usr/bin/time -f "layout wall time %e s" -o $(PNR_DIR)/flow_time.txt \
+PNR_RESULTS   := $(PNR_FLOW_DIR)/results/asap7/ao_recon_pnr/base
+PNR_FLOW_CALL  = /usr/bin/time -f "layout wall time %e s" -o $(PNR_DIR)/flow_time.txt \
 	  $(MAKE) -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	  WORK_HOME=$(PNR_FLOW_DIR) \
 	  OPENROAD_EXE=$(LAYOUT_TOOL) \
 	  NUM_CORES=$(PNR_CORES) \
 	  PNR_NETLIST=$(PNR_NETLIST) \
-	  PNR_ROOT=$(CURDIR) \
-	  > $(PNR_DIR)/flow.log 2>&1 || \
+	  PNR_ROOT=$(CURDIR)
+
+pnr-flow:
+	test -s $(PNR_NETLIST)
+	rm -rf $(PNR_FLOW_DIR)
+	mkdir -p $(PNR_FLOW_DIR)
+	$(PNR_FLOW_CALL) > $(PNR_DIR)/flow.log 2>&1 || \
+	  { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	cat $(PNR_DIR)/flow_time.txt
+
+# Resumes a stopped flow at its first stage that is missing or older than
+# its inputs. The copied netlist counts as old, so synthesis is not redone.
+pnr-flow-resume:
+	$(PNR_FLOW_CALL) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc \
+	  >> $(PNR_DIR)/flow.log 2>&1 || \
 	  { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
 	cat $(PNR_DIR)/flow_time.txt
 
