@@ -29,8 +29,9 @@ module ao_rmw #(
   // Pipeline layout
   // ---------------------------------------------------------------------------
   // An increment reads its word in s0, adds in s(RAM_LATENCY + 1) and writes
-  // in the write-back stage wb. The read data is registered once before the
-  // add, to keep the macro's output delay out of the adder stage. A read
+  // in the write-back stage wb. The adder's base is chosen one stage ahead,
+  // from the RAM word and the older results, so the adder stage only picks
+  // between that word and the result of the add just before it. A read
   // issued up to RAM_LATENCY + 2 cycles after an older increment to the same
   // word misses that write, so the results of the last RAM_LATENCY + 2 adds
   // are kept for forwarding (history entry 0 is wb). The forward select is
@@ -58,9 +59,7 @@ module ao_rmw #(
 
   // Element k is history entry k + 1
   reg     [   PIPE*ACC_W-1:0] rmw_hist;
-  // The RAM word is the last source, above the history.
-  reg     [        ACC_W-1:0] rmw_ram_q;
-  wire    [SOURCES*ACC_W-1:0] rmw_hist_all = {rmw_ram_q, rmw_hist, rmw_data_wb};
+  wire    [HISTORY*ACC_W-1:0] rmw_hist_all = {rmw_hist, rmw_data_wb};
 
   // ---------------------------------------------------------------------------
   // Forward select
@@ -111,19 +110,33 @@ module ao_rmw #(
   // Add with saturation
   // ---------------------------------------------------------------------------
   localparam integer LAST = PIPE - 1;
+  localparam integer AHEAD = LAST - 1;
 
   wire    [  ACC_W-1:0] rmw_ram_data;
+  wire    [SOURCES-1:0] rmw_fwd_ahead = rmw_sel_s[AHEAD*SOURCES+:SOURCES];
   wire    [SOURCES-1:0] rmw_fwd_add = rmw_sel_s[LAST*SOURCES+:SOURCES];
   wire    [  ACC_W-1:0] rmw_inc_add = rmw_inc_s[LAST*ACC_W+:ACC_W];
-  reg     [  ACC_W-1:0] rmw_base;
+  reg     [  ACC_W-1:0] rmw_pick;
+  reg     [  ACC_W-1:0] rmw_pick_q;
   integer               fk;
 
+  // Entry k one cycle ahead is entry k - 1 now, and the RAM word is on the
+  // read port now.
   always @* begin
-    rmw_base = {ACC_W{1'b0}};
-    for (fk = 0; fk < SOURCES; fk = fk + 1) begin
-      rmw_base = rmw_base | ({ACC_W{rmw_fwd_add[fk]}} & rmw_hist_all[fk*ACC_W+:ACC_W]);
+    rmw_pick = {ACC_W{rmw_fwd_ahead[SOURCES-1]}} & rmw_ram_data;
+    for (fk = 1; fk < HISTORY; fk = fk + 1) begin
+      rmw_pick = rmw_pick | ({ACC_W{rmw_fwd_ahead[fk]}} & rmw_hist_all[(fk-1)*ACC_W+:ACC_W]);
     end
   end
+
+  always @(posedge clk) begin
+    rmw_pick_q <= rmw_pick;
+  end
+
+  wire [ACC_W-1:0] rmw_base = rmw_fwd_add[0] ? rmw_data_wb : rmw_pick_q;
+
+  // The other select bits were used one stage ahead.
+  wire unused_fwd_add = &{1'b0, rmw_fwd_add[SOURCES-1:1]};
 
   wire [ACC_W:0] rmw_sum = {1'b0, rmw_base} + {1'b0, rmw_inc_add};
   wire [ACC_W-1:0] rmw_result = rmw_sum[ACC_W] ? ACC_MAX : rmw_sum[ACC_W-1:0];
@@ -142,7 +155,6 @@ module ao_rmw #(
   end
 
   always @(posedge clk) begin
-    rmw_ram_q       <= rmw_ram_data;
     rmw_addr_wb     <= rmw_addr_s[LAST*BANK_AW+:BANK_AW];
     rmw_data_wb     <= rmw_result;
     rmw_base_max_wb <= &rmw_base;
