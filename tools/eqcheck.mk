@@ -42,7 +42,7 @@ eqcheck-ref:
 # -----------------------------------------------------------------------------
 # Only exit 0 passes. Exit 2 (no answer) is a failure like any other.
 eqcheck-run:
-	cp tools/eqcheck_job.yaml $(EQ_DIR)/job.yaml
+	sed "s/@THREADS@/$(EQ_THREADS)/" tools/eqcheck_job.yaml > $(EQ_DIR)/job.yaml
 	cd $(EQ_DIR) && $(EQ_TOOL) --config job.yaml > run.log 2>&1; \
 	  status=$$?; tail -n 20 run.log; \
 	  if [ $$status -ne 0 ]; then echo "equivalence: exit $$status, not proved"; exit 1; fi
