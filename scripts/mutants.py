@@ -48,7 +48,7 @@ UNIT_TESTS = {
     "ao_hostmem": "top_markers,top_smoke_4lane",
     "ao_setup": "top_corners,top_steep,top_smoke_4lane",
     "ao_sweep": "top_framing,top_markers",
-    "ao_sweep_update": "top_smoke_4lane,top_framing",
+    "ao_sweep_update": "top_smoke_4lane,top_framing,top_update_saturate",
     "ao_return": "top_smoke_4lane,top_smoke_4lane_lat2",
     "ao_lane_scale": "top_sens",
     "ao_sweep_sens": "top_sens",

@@ -27,7 +27,11 @@ MUTANT_WAIVERS := M60 M72
 # M76: the table registers hold the last table write, so writing the ring
 # entry again without the strobe stores the value it already holds. The proof
 # would span the register block and the setup.
-MUTANT_OPEN := M76
+# M116: the fault raises the TOF half-width by one LSB only when the low
+# sixteen bits of the window product are within 511 of a carry, and that moves
+# a step bound only when a window edge lies within one LSB of a step. A case
+# built from the model's window arithmetic would be needed to reach it.
+MUTANT_OPEN := M76 M116
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
