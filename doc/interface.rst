@@ -570,6 +570,33 @@ queue, the ratio unit and every read-modify-write pipeline is empty. It then
 moves to SWEEP if the marker's subset index was equal to SUBSET_NEXT, and to
 CLEAR otherwise (section 7.5).
 
+A lane frees the slot of every record it accepts, after its forward pass, its
+ratio and its backward pass, at most COMPLETE_BOUND cycles after the accept,
+so DRAIN ends within a bounded time. The bound is given by the terms below,
+where M = BANKS / 4 is the number of banks per class and RATIO_LATENCY is the
+ratio unit's latency from grant to result.
+
+.. table:: Completion bound
+
+   ============== =============================================================== ======
+   Term           Formula                                                         Formal
+   ============== =============================================================== ======
+   W              LANES + M - 1 + (M - 1)(LANES - 1)(LANES + 2) / 2               2
+   STEPS_MAX      largest of NX, NY and NZ                                        4
+   END_F          9 + STEPS_MAX (4 W + 5)                                         61
+   END_B          13 + STEPS_MAX (4 W + 5)                                        65
+   RATIO_LATENCY  8 + AO_FNORM_LATENCY + 2 AO_FMUL_LATENCY + AO_RECIP_LATENCY     25
+   COMPLETE_BOUND 4 (END_F + 1) + QUEUE_DEPTH W + RAM_LATENCY + 7 + 4 LANES + 1   563
+                  + RATIO_LATENCY + 1 + 4 (END_B + 1)
+   ============== =============================================================== ======
+
+The constants 9 and 13 are the stepper stages (7), and the stepper and
+increment stages (11), plus two, and 7 is the return register and output
+register of the read path plus the five cycles from the last image return to
+the completed forward sum. The bound is 36,379 cycles at the pnr size and
+144,668 cycles at the full size. It is proved at the formal size by the lane
+proof (``make formal``) and checked in every simulation.
+
 When CTRL.RUN is cleared and no marker has been taken, the state moves to
 DRAIN once every event taken before has left the dispatch, and from DRAIN to
 IDLE. A marker already taken wins over a RUN clear: the sweep runs and the
