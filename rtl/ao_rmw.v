@@ -138,7 +138,11 @@ module ao_rmw #(
   // The other select bits were used one stage ahead.
   wire unused_fwd_add = &{1'b0, rmw_fwd_add[SOURCES-1:1]};
 
-  wire [ACC_W:0] rmw_sum = {1'b0, rmw_base} + {1'b0, rmw_inc_add};
+  // The increment is added to both candidates and the sum is selected after
+  // the adders, which keeps the select's fanout off the carry path.
+  wire [ACC_W:0] rmw_sum_prev = {1'b0, rmw_data_wb} + {1'b0, rmw_inc_add};
+  wire [ACC_W:0] rmw_sum_pick = {1'b0, rmw_pick_q} + {1'b0, rmw_inc_add};
+  wire [ACC_W:0] rmw_sum = rmw_fwd_add[0] ? rmw_sum_prev : rmw_sum_pick;
   wire [ACC_W-1:0] rmw_result = rmw_sum[ACC_W] ? ACC_MAX : rmw_sum[ACC_W-1:0];
 
   // ---------------------------------------------------------------------------
