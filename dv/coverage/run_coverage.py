@@ -21,9 +21,11 @@ COVER_FILES = {
     "tb_top": ["dv/coverage/ao_cover.sv", "dv/coverage/ao_rmw_cover.sv"],
     "tb_rmw": ["dv/coverage/ao_rmw_cover.sv"],
 }
+# Generated C++ is compiled without optimization, because the compile of the
+# larger builds takes far longer than all of their runs together.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--coverage-line", "--coverage-user", "-Wno-fatal",
-             "--x-initial", "unique"]
+             "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O0"]
 RUN_ARGS = ["+verilator+error+limit+100"]
 BUILD_TIMEOUT_S = 3600
 RUN_TIMEOUT_S = 1800
@@ -275,6 +277,22 @@ def holes(kept):
     return sorted(ranges, key=lambda r: (-r[0], r[1], r[2]))
 
 
+def has_statements(source):
+    """False for a file of instances and continuous assignments only, which
+    holds no line or branch point. Such a file must still be listed in a
+    build file list."""
+    with open(os.path.join(ROOT, source)) as handle:
+        text = re.sub(r"//.*", "", handle.read())
+    if re.search(r"\b(always|initial|function|task)\b", text):
+        return True
+    name = os.path.basename(source)
+    for listing in ("rtl/recon.f", "rtl/sens.f"):
+        with open(os.path.join(ROOT, listing)) as handle:
+            if any(os.path.basename(line.strip()) == name for line in handle):
+                return False
+    return True
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -349,7 +367,8 @@ def main():
         # Each build compiles on two jobs, and the runs of a build start as
         # soon as it is done, so that the long builds overlap the short runs.
         keys = sorted({build_key(t) for t in tests})
-        keys.sort(key=lambda k: -sum(build_key(t) == k for t in tests))
+        keys.sort(key=lambda k: (k[0] != "tb_top",
+                                 -sum(build_key(t) == k for t in tests)))
         builders = concurrent.futures.ThreadPoolExecutor(
             max(1, args.jobs // BUILD_JOBS))
         runners = concurrent.futures.ThreadPoolExecutor(args.jobs)
@@ -437,6 +456,9 @@ def main():
     total = [0, 0, 0, 0]
     for source in rtl_files:
         row = figures.get(source)
+        if row is None and not has_statements(source):
+            lines.append("%-26s %8s" % (source, "no statements"))
+            continue
         if row is None:
             lines.append("%-26s %8s" % (source, "no data"))
             failures.append("no coverage data for " + source)
