@@ -318,6 +318,15 @@ Registers: IMG_FRAC, ACC_FRAC, FLOOR.
 4.6 Accumulator banks
 ---------------------
 
+An increment is read in s0, added in s(RAM_LATENCY + 1) and written
+RAM_LATENCY + 2 cycles after ``arb_bank_valid``. The RAM word is registered
+once before the add. The base of the add is chosen one stage ahead from the
+RAM word and the results of the last RAM_LATENCY + 2 adds, so an increment
+that directly follows one to the same word takes that result and the adder
+stage holds only a two-way select and the add. ``rmw_inc_pulse`` and
+``rmw_sat_pulse`` follow the write by one cycle, and ``rmw_idle`` stays low
+until they have been issued. The ports are listed below.
+
 .. table:: ao_rmw ports
 
    ======================= ========== ==============================================
@@ -330,8 +339,10 @@ Registers: IMG_FRAC, ACC_FRAC, FLOOR.
    dir_wr_en, dir_wr_addr  1, BANK_AW direct write
    dir_wr_data, _mask      32, 32     data and bit mask
    rmw_rd_data             32         read data, RAM_LATENCY after dir_rd_en
-   rmw_sat_pulse           1          a voxel reached 2^32 - 1
-   rmw_inc_pulse           1          an increment was written
+   rmw_sat_pulse           1          a voxel reached 2^32 - 1, one cycle after
+                                      its write
+   rmw_inc_pulse           1          an increment was written, one cycle after
+                                      the write
    rmw_idle                1          pipeline empty
    ======================= ========== ==============================================
 
@@ -347,6 +358,11 @@ and read ``img_rd_data`` and ``acc_rd_data`` (the banks' ``rmw_rd_data``). The s
 ``swp_flushing``. The host port serves bursts when ``ctl_state`` is IDLE and
 no command is pending (``ctl_cmd_pending``), and drives ``hm_burst_open``
 and ``hm_acc_write_nonzero``.
+
+The sweep's output buffer holds PIPE_LATENCY + 2 beats in a RAM behind
+``ao_ram_1r1w`` (read latency 1), with a two-beat head queue that drives the
+image stream. A flop array of that depth would pass the 4,096-bit limit of
+the RAM wrapper in the sens build.
 
 4.8 Registers
 -------------
