@@ -31,7 +31,10 @@ MUTANT_WAIVERS := M60 M72
 # sixteen bits of the window product are within 511 of a carry, and that moves
 # a step bound only when a window edge lies within one LSB of a step. A case
 # built from the model's window arithmetic would be needed to reach it.
-MUTANT_OPEN := M76 M116
+# M126: the exponent of a zero normalize result is read only by the floor
+# comparison of the ratio unit, where it matters only for a floor of zero and
+# an expected count whose exponent is -1.
+MUTANT_OPEN := M76 M116 M126
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
@@ -45,6 +48,11 @@ MUTANT_PROOFS := M34:ao_sweep:beat_wide+row_index+plane_index+row_in_plane
 MUTANT_PROOFS += M40:ao_lane:fwd_outstanding:SENS=1
 # M104: both arms of the maximum are equal when the operands are equal.
 MUTANT_PROOFS += M104:ao_setup_clip:
+# M129, M130: the stage loop of the sens scale is empty at a normalize
+# latency of one.
+MUTANT_PROOFS += M129:ao_lane_scale: M130:ao_lane_scale:
+# M134: a shift of exactly 63 already clears the 26-bit mantissa.
+MUTANT_PROOFS += M134:ao_sweep_sens:force_zero_c1
 
 mutant_comma := ,
 mutant_empty :=
