@@ -31,9 +31,9 @@ MUTANT_WAIVERS := M60 M72
 # sixteen bits of the window product are within 511 of a carry, and that moves
 # a step bound only when a window edge lies within one LSB of a step. A case
 # built from the model's window arithmetic would be needed to reach it.
-# M126: the exponent of a zero normalize result is read only by the floor
-# comparison of the ratio unit, where it matters only for a floor of zero and
-# an expected count whose exponent is -1.
+# M126: the exponent of a zero normalize result is read without its zero flag
+# only for the floor of the ratio unit, so it matters only when FLOOR is zero.
+# A case with FLOOR = 0 and the usual events does not reach it.
 MUTANT_OPEN := M76 M116 M126
 
 # -----------------------------------------------------------------------------
