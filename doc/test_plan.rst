@@ -209,30 +209,68 @@ does not use, so that bin is reached by unit_rmw_lat2 alone.
 ======================
 
 ``make coverage`` builds the testbench once for each configuration of the
-suite in Verilator with line, branch and user coverage, runs every test on
-its build and merges the results with ``verilator_coverage``. Only the RTL
-files under ``rtl/`` are counted. A source line counts once however many
+suite in Verilator with line, branch and user coverage, runs every test of
+the suite on its build and merges the results with ``verilator_coverage``.
+Top-level cases and unit testbenches are both run, and both count. Only the
+RTL files under ``rtl/`` are counted. A source line counts once however many
 instances hold it, and it is covered when any instance in any run executed
 it. Branch points are those that Verilator reports as branches (both arms of
-every ``if`` and of every conditional operator). The target fails when:
+every ``if`` and of every conditional operator). The build folder is
+``build/coverage`` unless ``COV_BUILD`` names another. The generated C++ is
+compiled without optimization, because the builds take far longer than the
+runs. The target fails when:
 
-* a build fails, a run fails, or a run writes no coverage file,
+* a case cannot be written, a build fails, a run fails, or a run writes no
+  coverage file,
 * a log holds a line starting with ``%Error``, because an assertion under the
   error limit can leave the exit status at zero,
 * an RTL file has no coverage data,
 * the total line or branch figure is below 90 %,
 * a cover bin is missed,
-* an exclusion has no reason or matches no point.
+* an exclusion has no reason, names source text that is missing or repeated,
+  or matches no point.
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one line range or
-bin each, with its reason. The report is written to
-``build/coverage/report.txt``, and the uncovered line ranges, largest first,
-to ``build/coverage/holes.txt``.
+A test in the known-issues list that fails is reported and its coverage is
+left out of the merge. A file that holds only instances and continuous
+assignments has no line or branch point, and is listed as such when a build
+file list names it. The report is written to ``report.txt`` in the build
+folder, and the uncovered line ranges, largest first, to ``holes.txt``.
 
-6.1 Results
+6.1 Exclusions
+--------------
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``. Each is keyed to a
+piece of source text rather than to a line number, so edits elsewhere in the
+file cannot move it. The rules in force are given below.
+
+.. table:: Coverage exclusions
+
+   ========================== ======================================== =============================================
+   File                       Code                                     Reason
+   ========================== ======================================== =============================================
+   ``ao_screen.v``            function ``crc_matrix``                  constant function, evaluated at elaboration
+                                                                       for ``CRC_MATRIX`` and never at run time
+   ``ao_length_rom.v``        default arm of the table decode          every 6-bit entry has its own arm
+   ``ao_recip_seed_rom.v``    default arm of the table decode          every 6-bit entry has its own arm
+   ``ao_control.v``           default arm of the state decode          the state register holds only the five
+                                                                       named states
+   ``ao_control.v``           frame error latched before sweep end     the sweep reports a framing error only with
+                                                                       its done pulse
+   ``ao_ram_1r1w.v``          zero read past the last word             needs a depth that is not a power of two,
+                                                                       which no simulated size has
+   ``ao_lane_scale.v``        two pipeline loop bodies                 run only for a normalizer latency above 1,
+                                                                       and ``AO_FNORM_LATENCY`` is 1
+   ========================== ======================================== =============================================
+
+The eight rules exclude 35 points. Counter saturation is no longer
+excluded, because ``top_counter_saturate`` and the register unit testbench
+reach it.
+
+6.2 Results
 -----------
 
-The figures below were measured on the suite as listed in section 2.
+The figures below were printed by ``make coverage JOBS=4`` on the full suite
+of section 2 as committed at ``9a6e6cd``. Every test passed.
 
 .. table:: Coverage by file
 
@@ -240,67 +278,71 @@ The figures below were measured on the suite as listed in section 2.
    File                      Lines        %        Branches     %
    ========================= ============ ======== ============ ========
    ``ao_arbiter.v``          57 / 57      100.0    28 / 28      100.0
-   ``ao_control.v``          59 / 61      96.7     39 / 40      97.5
-   ``ao_fmul.v``             7 / 7        100.0    4 / 4        100.0
+   ``ao_control.v``          59 / 59      100.0    38 / 38      100.0
+   ``ao_fmul.v``             9 / 9        100.0    6 / 6        100.0
    ``ao_fnorm.v``            11 / 11      100.0    4 / 4        100.0
-   ``ao_hostmem.v``          65 / 65      100.0    50 / 50      100.0
+   ``ao_hostmem.v``          72 / 72      100.0    52 / 52      100.0
    ``ao_lane.v``             26 / 26      100.0    24 / 24      100.0
    ``ao_lane_fifo.v``        7 / 7        100.0    16 / 16      100.0
-   ``ao_lane_fsum.v``        44 / 44      100.0    20 / 20      100.0
-   ``ao_lane_inc.v``         61 / 61      100.0    10 / 10      100.0
+   ``ao_lane_fsum.v``        68 / 68      100.0    18 / 18      100.0
+   ``ao_lane_inc.v``         64 / 64      100.0    10 / 10      100.0
    ``ao_lane_issue.v``       23 / 23      100.0    6 / 6        100.0
-   ``ao_lane_scale.v``       17 / 23      73.9     4 / 4        100.0
-   ``ao_length_rom.v``       312 / 327    95.4     0 / 0        100.0
-   ``ao_ram_1r1w.v``         4 / 4        100.0    5 / 6        83.3
+   ``ao_lane_scale.v``       20 / 20      100.0    4 / 4        100.0
+   ``ao_length_rom.v``       322 / 322    100.0    0 / 0        100.0
+   ``ao_ram_1r1w.v``         5 / 5        100.0    8 / 8        100.0
    ``ao_ratio.v``            69 / 69      100.0    32 / 32      100.0
-   ``ao_recip.v``            36 / 36      100.0    2 / 2        100.0
-   ``ao_recip_seed_rom.v``   66 / 67      98.5     0 / 0        100.0
+   ``ao_recip.v``            40 / 40      100.0    2 / 2        100.0
+   ``ao_recip_seed_rom.v``   66 / 66      100.0    0 / 0        100.0
    ``ao_recon.v``            4 / 4        100.0    28 / 28      100.0
-   ``ao_regs.v``             124 / 126    98.4     99 / 104     95.2
+   ``ao_regs.v``             126 / 126    100.0    104 / 104    100.0
    ``ao_reset_sync.v``       1 / 1        100.0    2 / 2        100.0
-   ``ao_return.v``           18 / 22      81.8     4 / 4        100.0
-   ``ao_rmw.v``              24 / 24      100.0    8 / 8        100.0
-   ``ao_screen.v``           49 / 49      100.0    37 / 38      97.4
+   ``ao_return.v``           22 / 22      100.0    4 / 4        100.0
+   ``ao_rmw.v``              28 / 28      100.0    12 / 12      100.0
+   ``ao_screen.v``           49 / 49      100.0    38 / 38      100.0
    ``ao_sens.v``             4 / 4        100.0    12 / 12      100.0
-   ``ao_setup.v``            296 / 297    99.7     72 / 72      100.0
+   ``ao_setup.v``            56 / 56      100.0    30 / 30      100.0
+   ``ao_setup_axis.v``       69 / 69      100.0    12 / 12      100.0
+   ``ao_setup_carry.v``      1 / 1        100.0    4 / 4        100.0
+   ``ao_setup_clip.v``       74 / 74      100.0    24 / 24      100.0
+   ``ao_setup_endpoint.v``   20 / 20      100.0    12 / 12      100.0
+   ``ao_setup_length.v``     16 / 16      100.0    2 / 2        100.0
+   ``ao_setup_mul.v``        12 / 12      100.0    6 / 6        100.0
+   ``ao_setup_recip.v``      none                  none
+   ``ao_setup_record.v``     28 / 28      100.0    8 / 8        100.0
+   ``ao_setup_window.v``     35 / 35      100.0    8 / 8        100.0
    ``ao_stepper.v``          153 / 153    100.0    20 / 20      100.0
-   ``ao_sweep.v``            47 / 48      97.9     42 / 42      100.0
+   ``ao_sweep.v``            45 / 45      100.0    42 / 42      100.0
    ``ao_sweep_sens.v``       19 / 19      100.0    0 / 0        100.0
-   ``ao_sweep_update.v``     32 / 32      100.0    4 / 4        100.0
+   ``ao_sweep_update.v``     33 / 33      100.0    6 / 6        100.0
    ``ao_tof_table.v``        7 / 7        100.0    4 / 4        100.0
-   total                     1642 / 1674  98.1     576 / 584    98.6
+   total                     1720 / 1720  100.0    626 / 626    100.0
    ========================= ============ ======== ============ ========
 
-Both totals are above the 90 % limit, with one exclusion (a constant function
-of the screen that runs only at elaboration). The lines left uncovered are
-listed below with the stimulus that would reach them.
+Both totals are above the 90 % limit, and no line or branch outside the
+exclusions was left uncovered. ``ao_setup_recip.v`` holds instances only, so
+it has no point to count. The cover bins hit are given below by group.
 
-.. table:: Uncovered lines
+.. table:: Cover bins by group
 
-   ========================== ============ ==================================================
-   File                       Lines        Stimulus that reaches them
-   ========================== ============ ==================================================
-   ``ao_lane_scale.v``        78-87        none at AO_FNORM_LATENCY 1, because the loops
-                                           run only for a longer latency
-   ``ao_lane_scale.v``        115-117      sens events whose scale is zero or below the
-                                           shift limit (mult of zero)
-   ``ao_return.v``            56-57, 66-67 RAM latency 2, which only the full size uses
-   ``ao_sweep.v``             278          RAM latency 2, as above
-   ``ao_length_rom.v``        365-417      steep LORs whose squared slope indexes the top
-                                           entries of the length table
-   ``ao_regs.v``              369-386      writes of limited values (RING_COUNT of 0 or
-                                           above 128, CRYSTALS_PER_RING of 0 or above 1024,
-                                           NEAR_MIN, RESYNC_LENGTH or FLOOR of 0)
-   ``ao_regs.v``              556-557      a counter reaching 2^32 - 1
-   ``ao_control.v``           292-293      none, the default arm of the state decode
-   ``ao_control.v``           312          a frame error reported before the sweep's done
-   ``ao_screen.v``            361          a CRC failure before the sequence is seeded
-   ``ao_ram_1r1w.v``          80           a read past the last word of a depth that is
-                                           not a power of two
-   ========================== ============ ==================================================
+   ============= ======== ========
+   Group         Bins     Hit
+   ============= ======== ========
+   cg_control    24       24
+   cg_reset      6        6
+   cg_counters   21       21
+   cg_sticky     7        7
+   cg_lanes      44       44
+   cg_ports      21       21
+   cg_rmw        8        8
+   total         131      131
+   ============= ======== ========
 
-Of the 130 cover bins, 123 were hit. The seven missed bins are listed in
-section 7.
+No bin was missed and none is excluded.
+
+The run built 16 configurations (7 of the top-level testbench, 9 of the unit
+testbenches) and ran 39 tests. It took 25 min 31 s of wall-clock time and
+38 min of processor time on the 8-core machine, which other jobs loaded
+heavily during the run. The longest run was ``top_long_random`` at 641 s.
 
 7 Not Yet Tested
 ================
