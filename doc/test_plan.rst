@@ -19,10 +19,15 @@ Three further means close the gaps that directed cases leave:
 
 * Bound checkers hold the handshake, FIFO and invariant rules of every unit
   and of the ports, and are compiled into every simulation.
-* The bank arbiter and the accumulator read-modify-write have testbenches of
-  their own, because their worst cases are hard to reach from the ports.
-* SymbiYosys proves the matching, the arbiter wait bound and the accumulator
-  sum at the formal size.
+* The bank arbiter, the accumulator read-modify-write, and the register
+  block with the control unit have testbenches of their own, because their
+  worst cases and same-cycle collisions are hard to reach from the ports.
+* SymbiYosys proves at the formal size the arbiter matching and wait bound,
+  the accumulator sums, the sweep start and dispatch rules of the control
+  unit, the screen outcomes and forwarding in both builds, and the slot life
+  and completion bound of a lane.
+* A mutation campaign plants one-line faults in copies of the RTL and runs
+  each against its tests (Mutation Campaign, section 1).
 
 Line, branch and functional coverage are measured in Verilator over the whole
 suite, as given in section 6.
@@ -78,7 +83,40 @@ ready stalls on the outputs, unless the table says otherwise.
    unit_rmw_lat1              read-modify-write, RAM latency 1, same-word bursts at every
                               distance, saturation, direct port, reset
    unit_rmw_lat2              the same with RAM latency 2
+   unit_arbiter_one_lane      arbiter with one lane, where the accept pointer alone
+                              decides the order
+   unit_regs_control_s1       registers with the control unit: counter event against
+                              COUNTER_CLEAR, sticky set against W1C, RUN against the
+                              hardware clear, CLEAR_ACC and FLUSH written as the last is
+                              taken, read with write, saturation by deposit, random
+                              traffic, reset in traffic and in a sweep, first access
+                              after reset
+   unit_regs_control_s2       the same with random seed 2
+   top_update_saturate        update products that saturate, with their counter
+   top_counter_saturate       counters set just below 2^32 - 1 by the testbench and
+                              counted over the top by events, CRC faults and time marks,
+                              COUNTER_CLEAR and counting again
+   top_long_random            20,000 events over three or four subsets, every reject class
+                              at a random 1 to 5 %, sequence gaps, stale runs that
+                              resynchronize, RESYNC commands, time marks and random gate
+                              tags, stream gaps and image stalls redrawn for every part,
+                              accumulator read back at every RUN clear and image after
+                              every sweep, every counter, STICKY and irq compared
+   top_macros_lat1            top_smoke_4lane with the macro RAM wrapper and macro models
+   top_macros_lat2            top_smoke_4lane_lat2 with the macro RAM wrapper
+   top_sens_macros            top_sens with the macro RAM wrapper
+   top_host_traffic           image and accumulator loads beside readbacks, write and read
+                              bursts over the same beats, AXI4-Lite writes beside reads,
+                              bursts and idle writes refused in RUN, burst order
+   top_reset_first            a transfer on every port in the first cycle after a reset
+                              and after a background reset, no ready before it
    ========================== ===========================================================
+
+``make regress SEEDS=N`` runs ``top_long_random`` on N further seeds, from
+101 unless SEED_FIRST is given. The model writes each case on its seed and
+the simulator takes the same seed. REGRESS_TESTS names other tests to rerun
+the same way. The run prints one line per test and seed and ends with the
+count passed and failed.
 
 3 Feature Map
 =============
@@ -133,6 +171,20 @@ Anchoveta-OSEM Interface Specification.
    CLEAR_ACC and RUN together     7.6    top_control_modes              cp_clear_with_run
    commands against open bursts   7.6    top_control_modes              cp_burst_open
    AXI4 read after write          7.6    every case (image read back)
+   AXI4 write and read bursts     7.6    top_host_traffic,
+   waiting, alternation                  top_reset_first
+   AXI4 read and write over the   7.6    top_host_traffic
+   same beats at once
+   AXI4-Lite read and write       7.6    top_host_traffic,
+   together                              top_reset_first,
+                                         unit_regs_control_*
+   same-cycle commands, clears    7.6    unit_regs_control_*
+   and sticky bits
+   first access after reset       3.1    top_reset_first, top_resets,
+                                         unit_regs_control_*
+   counter saturation             8.3    top_counter_saturate,
+                                         unit_regs_control_*
+   long mixed traffic             all    top_long_random
    increments in any order        7.6    top_shuffle_4lane,
                                          top_saturate
    register map, SLVERR, idle     8.1    top_markers,                   cg_ports.cp_axil_*_error
@@ -141,33 +193,57 @@ Anchoveta-OSEM Interface Specification.
    AXI4 windows, errors, SLVERR   8.2    top_markers,                   cg_ports.cp_axi_*
    bursts in RUN                         top_control_modes
    counters and their latency     8.3    every case
-   sens build                     9      top_sens
+   sens build                     9      top_sens, top_sens_limits,
+                                         top_sens_macros
+   RAM wrapper with macros        (2)    top_macros_*, top_sens_macros
    matching and wait bound        (1)    unit_arbiter_*                 cg_lanes.cp_*_grants
    ============================== ====== ============================== ===========================
 
 (1) Anchoveta-OSEM Microarchitecture, section 4.4.
+(2) Anchoveta-OSEM Microarchitecture, section 6.
 
 4 Formal Proofs
 ===============
 
-The proofs below run in SymbiYosys with the ``abc pdr`` engine, so each is
-unbounded. Each property is also written as a concurrent assertion in the
-unit's bound checker and runs in every simulation. Cover tasks with the
-``smtbmc`` engine show that the constraints leave the interesting cases
-reachable.
+The proofs below run in SymbiYosys at the formal size of the interface
+specification, section 2, and each states its engine and depth. Each
+property is also written as a concurrent assertion in the unit's bound
+checker and runs in every simulation. Cover tasks with the ``smtbmc`` engine
+show that the constraints leave the interesting cases reachable. The
+harnesses, the assumptions and the run times are given in Formal Proofs,
+sections 1 and 2.
 
 .. table:: Proofs
 
-   ================= ======================================== ========================================
-   Proof             Property                                 Sizes
-   ================= ======================================== ========================================
-   arbiter           grants form a matching, a matched queue  2 lanes, 4 banks, 1 and 2 iterations;
-                     is non-empty, a requesting head is       2 lanes, 8 banks, queue depth 2,
-                     popped within the stated wait bound      1 and 2 iterations
-   rmw               one tracked accumulator word changes by  RAM latency 1 and 2
-                     exactly the increments issued, also
-                     back to back, and saturates
-   ================= ======================================== ========================================
+   ======= ============================================ =========================================
+   Proof   Property                                     Sizes, engine and depth
+   ======= ============================================ =========================================
+   arbiter grants form a matching, a matched queue is   2 lanes, 4 banks, 1 and 2 iterations;
+           non-empty, a requesting head is popped       2 lanes, 8 banks, queue depth 2, 1 and 2
+           within the stated wait bound                 iterations; abc pdr, unbounded
+   rmw     one tracked accumulator word changes by      RAM latency 1 and 2; k-induction, depth 8
+           exactly the increments issued, also back to
+           back, and saturates
+   control a sweep starts only after every idle flag    2 lanes; abc pdr, unbounded
+           has been high for four cycles, or as a
+           CLEAR from IDLE; SWEEP and CLEAR end only on
+           the sweep done pulse; records are dispatched
+           and stream words taken only in RUN
+   screen  every word taken is counted once with one    recon and sens builds; k-induction,
+           outcome; only accepted events and subset     depth 6
+           ends are forwarded, once and in order, so a
+           rejected event never reaches a lane; the
+           sens build counts no TOF reject
+   lane    every accepted record makes one forward and  2 lanes, 4 banks, 4 x 4 x 2 image;
+           one backward pass and then frees its slot;   k-induction, depth 8 and 10; the whole
+           the idle flag is exact; the slot is free     lane by abc bmc3 for 20 cycles
+           again at most COMPLETE_BOUND cycles (563)
+           after the accept
+   ======= ============================================ =========================================
+
+The sweep never overlaps work in flight. This follows from the control proof
+and the exact idle flags of the arbiter, the read-modify-write and the lanes
+(Formal Proofs, section 2.7).
 
 5 Cover Points
 ==============
@@ -198,11 +274,11 @@ coverage target fails on any bin that is missed. The groups are listed below.
                  AXI4-Lite AW W B AR R, AXI4 AW W B AR R, inverse sensitivity, image); SLVERR
                  on each of the four response channels; AXI4 bursts to the image and to the
                  accumulator window, read and write
-   cg_rmw        forward distance none, 1, 2 and 3 cycles; two hits at once; saturation;
-                 direct write
+   cg_rmw        forward distance none and 1 to RAM_LATENCY + 2 cycles; two hits at once;
+                 saturation; direct write
    ============= ================================================================================
 
-A forward distance of 3 exists only with RAM latency 2, which the pnr size
+A forward distance of 4 exists only with RAM latency 2, which the pnr size
 does not use, so that bin is reached by unit_rmw_lat2 alone.
 
 6 Coverage Measurement
@@ -347,21 +423,14 @@ heavily during the run. The longest run was ``top_long_random`` at 641 s.
 7 Not Yet Tested
 ================
 
-The following are not yet checked by any test of the suite:
+The following are not checked by any test of the suite:
 
-* The throughput target of 16 cycles per event is not measured by the suite.
-* Counter saturation at 2^32 - 1, because it needs over four billion events.
-* The same-cycle collisions of section 7.6 that the model cannot place on
-  one cycle from the ports: a counter event against COUNTER_CLEAR, a sticky
-  set against its W1C write, RUN written in the cycle the hardware clears it,
-  and a command written in the cycle its predecessor is taken.
-* Alternation between waiting AXI4 write and read bursts, because the
-  testbench issues one burst at a time.
-* The proofs that every accepted event completes one forward and one backward
-  pass and that the sweep never overlaps work in flight, which exist only as
-  simulation assertions.
-* The full size and the macro-based RAM wrapper, which no simulation test
-  builds.
-* The cover bins that no run hits: FLUSH and RUN pending together, four lanes
-  asking the ratio unit in one cycle, a held AW or AR on the AXI4 port, a
-  held AW or W on the AXI4-Lite port, and a reset in CLEAR.
+* The throughput target of 16 cycles per event, which ``make throughput``
+  and ``make throughput-pnr`` measure outside the suite.
+* The full size in simulation, apart from the throughput run, which builds
+  it in Verilator with flop arrays rather than macros.
+* The image read path after the arbiter, the grant wait and the fixed latency
+  of the ratio unit, which the completion bound assumes, and the ratio unit's
+  idle flag. These are checked in simulation only.
+* The routed netlist in simulation other than ``top_smoke_4lane``, which
+  ``make gls`` runs outside the suite.
