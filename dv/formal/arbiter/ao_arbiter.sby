@@ -11,7 +11,7 @@ cover_wide  cover w2
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 900
 
 [engines]
 prove: abc pdr

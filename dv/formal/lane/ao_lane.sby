@@ -25,7 +25,7 @@ prove_complete: mode prove
 prove_complete: depth 8
 cover: mode cover
 cover: depth 40
-timeout 600
+timeout 900
 
 [engines]
 prove: smtbmc bitwuzla

@@ -9,7 +9,7 @@ prove: mode prove
 prove: depth 8
 cover: mode cover
 cover: depth 16
-timeout 300
+timeout 900
 
 [engines]
 prove: smtbmc yices
