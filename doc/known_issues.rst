@@ -19,53 +19,85 @@ known issue and does not fail ``make test``.
    ==== ============================================= ==========================================================
    No.  Issue                                         Reason and state
    ==== ============================================= ==========================================================
-   1    Ideal-clock timing is negative                Synthesis meets 384 MHz by its own layout estimate (+34 ps
-                                                      at the pnr size, +99 ps at full size, ``make synth-pnr``
-                                                      and ``make synth``). The more pessimistic ideal-clock view
-                                                      with fan-out wires and no repair is at -288 ps (pnr) and
-                                                      -439 ps (full). Two rounds of pipelining moved the worst
-                                                      path between units without clearing it. The setup's
-                                                      slope multiplies and the reciprocal's Newton step are the
-                                                      next candidates.
-   2    Layout not run                                ``make pnr``, equivalence of the routed netlist and the
-                                                      gate-level test from X are not built. The pnr size
-                                                      synthesizes to about 530,000 cells, so layout must run
-                                                      unit by unit or at a reduced size.
-   3    ``ao_setup.v`` exceeds the module size guide  The setup is one module of about 1,100 lines with a block
-                                                      width waiver over its datapath, and its 38-stage pipeline
-                                                      keeps about 10,000 flops of delay lines because it runs at
-                                                      full rate while events arrive every second cycle.
-   4    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
+   1    Layout figures pending                        ``make pnr`` had not finished a routed run of the recon
+                                                      build when this list was written.
+   2    Ideal-clock timing is negative after          By the synthesis tool's ideal-clock view with fan-out
+        synthesis                                     wires and no repair, the worst paths at the pnr size are
+                                                      in the stepper's TOF weight product (-428 ps), the setup's
+                                                      start-position products (-415 ps) and the ratio unit's
+                                                      float multiply (-244 ps) (``make synth-pnr``). The tool
+                                                      spends spare time on area until its own layout estimate is
+                                                      just met, so these figures move by about 100 ps between
+                                                      runs and serve only to rank paths. The routed figures of
+                                                      ``make pnr`` are the measure.
+   3    Per-event accuracy holds under the FLOOR rule The 2^-10 target holds where FLOOR follows the rule of the
+        only                                          interface specification, section 6.8. The largest FLOOR is
+                                                      16 counts, so the rule can be kept at the pnr size only
+                                                      while the largest voxel stays below about 3.7. With the
+                                                      reset value of FLOOR, an updated image with a wide spread
+                                                      of voxel values gave two of 20,000 events above FLOOR
+                                                      whose model forward sums missed 2^-10 against float64 (1.5
+                                                      x 10^-3 and 1.2 x 10^-3). ``top_long_random`` therefore
+                                                      sets FLOOR by the rule for each subset.
+   4    Sens build lane scale multiply                In the sens build, the first stage of ``ao_lane_scale``
+                                                      holds a 24 x 17 multiply right behind the record bus, at
+                                                      -208 ps by the ideal-clock view of a pnr-size synthesis of
+                                                      the sens build. The sens build has not been through
+                                                      layout.
+   5    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
                                                       sixteen voxels a cycle, which is large for a sweep that
                                                       runs once per sensitivity image.
-   5    First cycle after a background reset          After ``reset_at`` the next script command may be offered
-                                                      one cycle late, so an access in the exact first cycle
-                                                      after such a reset is not guaranteed. The foreground
-                                                      ``reset`` command does offer it in that cycle.
    6    DRAIN is entered by polling                   ``top_control_modes`` reaches DRAIN by polling the state,
                                                       so the host bursts and RUN clear aimed at DRAIN may land
-                                                      in the first cycles of SWEEP instead. Both states give
-                                                      the same outcome.
-   7    Unit testbench differs between simulators     At the formal size ``tb_arbiter`` pushes slightly
-                                                      different numbers of entries in the two simulators,
-                                                      although both pass. Some testbench step depends on
-                                                      evaluation order.
-   8    Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio
-                                                      unit in one cycle is reached by ``top_ratio_burst`` with
-                                                      its fixed seed only. Records are dispatched about every
-                                                      second cycle, so the four forward passes must end in the
-                                                      same cycle, and a variant of the case missed it.
-   9    Lane proof is layered                         The lane's slot life is proved unbounded in two layers
-                                                      with the stepper arithmetic cut to free values, and the
-                                                      whole lane only for 20 cycles. Completion is proved as a
-                                                      safety property, so a record that never finishes is not
-                                                      reported by the proof. The screen is proved for the
-                                                      recon build only.
-   10   Mutants resolved outside the suite            M04 (counter saturation value) is waived because a
-                                                      counter saturates only after 2^32 events. M34 was shown
-                                                      equivalent with Yosys's equivalence commands, because
-                                                      eqy could not match the renamed beat address.
-   11   Throughput runs outside CI                    ``make throughput`` takes about 15 minutes on 8 cores
-                                                      (case writing, a full-size build and the run), so CI
-                                                      does not run it. ``make throughput-pnr`` takes about 3.
+                                                      in the first cycles of SWEEP instead. Both states give the
+                                                      same outcome.
+   7    Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio unit
+                                                      in one cycle is reached by ``top_ratio_burst`` with its
+                                                      fixed seed only. Records are dispatched about every second
+                                                      cycle, so the four forward passes must end in the same
+                                                      cycle.
+   8    Completion bound is layered                   The completion bound is proved in two layers. The pass
+                                                      engines are proved under a bounded full flag taken from
+                                                      the arbiter's proved wait bound, and the abstract lane
+                                                      then assumes that every image read returns within its
+                                                      bound, that a ratio offer is granted within LANES cycles
+                                                      and that the ratio result returns after a fixed latency.
+                                                      Those three assumptions and the ratio unit's idle flag are
+                                                      checked in simulation only. The stepper, increment and
+                                                      forward-sum latencies in the lane harnesses and checker
+                                                      are written as numbers, so a longer pipeline there must be
+                                                      followed by hand.
+   9    Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
+                                                      read past its depth) are waived, because the faulted value
+                                                      is never read. M76 (ring table rewritten with the value it
+                                                      holds), M116 (TOF window half-width one LSB high) and M126
+                                                      (exponent of a zero normalize result, read only for a
+                                                      FLOOR of zero, which the register limits forbid) survive
+                                                      and are listed open. Each needs a proof across units or a
+                                                      case built from the model's window arithmetic.
+                                                      ``ao_setup_recip`` has two mutants, because it has only
+                                                      two distinct lines that a fault can be drawn on.
+   10   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
+                                                      of 116) to keep CI short. ``make mutants-all`` runs the
+                                                      whole table. Every row has been run, in batches, after the
+                                                      last RTL change to its unit, but the whole table has not
+                                                      been run in one go.
+   11   Macro models are lenient                      The simulation models of the register-file macros in
+                                                      ``dv/macros`` do not corrupt the array on an unknown write
+                                                      enable or address, and return the old word for a read and
+                                                      a write to one row on one edge, a case the Liberty leaves
+                                                      undefined. A design fault of either kind would not be seen
+                                                      in simulation.
+   12   Register read against a write is checked      The testbench's ``rw`` command accepts either value for a
+        loosely                                       read taken after the write's data and before B, although
+                                                      the interface specification, section 7.6, gives the
+                                                      written value there. The register unit testbench checks
+                                                      the exact edge.
+   13   Setup flop count                              The carried fields of the setup now sit in circular
+                                                      buffers (5,847 flops against 9,215 for the delay lines),
+                                                      but the multiplies cut into pieces added pipeline flops,
+                                                      so the setup holds 19,653 flops against 20,152 before.
+   14   Throughput runs outside CI                    ``make throughput`` takes about 15 minutes on 8 cores
+                                                      (case writing, a full-size build and the run), so CI does
+                                                      not run it. ``make throughput-pnr`` takes about 3.
    ==== ============================================= ==========================================================
