@@ -5,9 +5,12 @@
 # -----------------------------------------------------------------------------
 # Geometry
 # -----------------------------------------------------------------------------
-# Macros go in back-to-back pairs with their pin edges facing outward. The
-# pair is 4 um apart, which the 2 um halos close completely, so no row
-# fragment too narrow for tap cells is left between them.
+# Macros go in pairs, both unmirrored with their pins on the west edge,
+# because mirrored macros left thousands of M4 spacing violations at their
+# east-facing pins in detailed routing. Each pair sits at the east end of its
+# slot, so every pin edge faces a channel about 20 um wide, which leaves rows
+# wide enough for tap cells. Stacked macros are 4 um apart, which the 2 um
+# halos close completely.
 set block      [ord::get_db_block]
 set dbu        [$block getDbUnitsPerMicron]
 set core       [$block getCoreArea]
@@ -18,7 +21,7 @@ set core_high  [expr {double([$core yMax]) / $dbu}]
 
 set macro_width  8.360
 set macro_height 33.600
-set pair_gap     4.0
+set pair_gap     20.0
 set row_gap      4.0
 set edge_gap     0.5
 
@@ -27,16 +30,13 @@ set row_pitch   [expr {$macro_height + $row_gap}]
 set bank_count  16
 set bank_pitch  [expr {($core_right - $core_left) / ($bank_count / 2)}]
 
-# Left macro of a pair keeps its pins on the west edge, the right one is
-# mirrored so that its pins face east. place_macro moves each macro onto the
-# routing tracks of its pin layer, because a pin off its tracks has no access
-# point for the router.
+# place_macro moves each macro onto the routing tracks of its pin layer,
+# because a pin off its tracks has no access point for the router.
 proc place_pair_slot {inst left low side} {
   global macro_width pair_gap
   set x [format %.3f [expr {$left + $side * ($macro_width + $pair_gap)}]]
   set y [format %.3f $low]
-  place_macro -macro_name [$inst getName] -location [list $x $y] \
-    -orientation [expr {$side == 0 ? "R0" : "MY"}]
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
 }
 
 # -----------------------------------------------------------------------------
@@ -61,7 +61,7 @@ foreach inst [$block getInsts] {
       set side [expr {$tile % 2}]
     }
     set column [expr {$bank % ($bank_count / 2)}]
-    set left [expr {$core_left + ($column + 0.5) * $bank_pitch - $pair_width / 2}]
+    set left [expr {$core_left + ($column + 1) * $bank_pitch - $pair_width - $edge_gap}]
     if {$bank < $bank_count / 2} {
       set low [expr {$core_low + $edge_gap + $row * $row_pitch}]
     } else {
@@ -80,7 +80,7 @@ foreach inst [$block getInsts] {
   if {[regexp {^u_setup\..*u_(inring|fifo)\..*g_tile\[(\d+)\]\.g_column\[(\d+)\]} $name -> kind tile column]} {
     set slot [expr {$kind eq "inring" ? $tile : $column}]
     set pair_column [expr {$kind eq "inring" ? 0 : 1}]
-    set left [expr {$core_left + 0.5 * $bank_pitch - $pair_width / 2 + $pair_column * $bank_pitch}]
+    set left [expr {$core_left + ($pair_column + 1) * $bank_pitch - $pair_width - $edge_gap}]
     set low [expr {$core_low + 3 * $row_pitch + 20.0 + ($slot / 2) * $row_pitch}]
     place_pair_slot $inst $left $low [expr {$slot % 2}]
     incr placed
