@@ -30,13 +30,21 @@ set row_pitch   [expr {$macro_height + $row_gap}]
 set bank_count  16
 set bank_pitch  [expr {($core_right - $core_left) / ($bank_count / 2)}]
 
-# place_macro moves each macro onto the routing tracks of its pin layer,
-# because a pin off its tracks has no access point for the router.
+# The west edge of a macro sits 40 nm past an M5 track (48 nm pitch, 12 nm
+# offset) and its base on the M4 track grid. In the first layouts the router
+# left about a thousand M4 spacing violations at every macro whose west edge
+# sat 3 to 20 nm past a track, and almost none where it sat 21 to 46 nm past.
+set track_pitch_nm 48
+set edge_offset_nm 40
+
 proc place_pair_slot {inst left low side} {
-  global macro_width pair_gap
-  set x [format %.3f [expr {$left + $side * ($macro_width + $pair_gap)}]]
-  set y [format %.3f $low]
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
+  global macro_width pair_gap track_pitch_nm edge_offset_nm
+  set x_nm [expr {round(1000.0 * ($left + $side * ($macro_width + $pair_gap)))}]
+  set x_nm [expr {$x_nm - $x_nm % $track_pitch_nm + $edge_offset_nm}]
+  set y_nm [expr {round(1000.0 * $low)}]
+  set y_nm [expr {$y_nm - $y_nm % $track_pitch_nm}]
+  place_macro -macro_name [$inst getName] -orientation R0 -exact \
+    -location [list [expr {$x_nm / 1000.0}] [expr {$y_nm / 1000.0}]]
 }
 
 # -----------------------------------------------------------------------------
