@@ -30,19 +30,22 @@ set row_pitch   [expr {$macro_height + $row_gap}]
 set bank_count  16
 set bank_pitch  [expr {($core_right - $core_left) / ($bank_count / 2)}]
 
-# The west edge of a macro sits 40 nm past an M5 track (48 nm pitch, 12 nm
-# offset) and its base on the M4 track grid. In the first layouts the router
-# left about a thousand M4 spacing violations at every macro whose west edge
-# sat 3 to 20 nm past a track, and almost none where it sat 21 to 46 nm past.
-set track_pitch_nm 48
-set edge_offset_nm 40
+# The west edge of a macro sits 88 nm into the 144 nm period that the M3
+# (36 nm) and M5 (48 nm) tracks share, and its base on the M4 track grid. In
+# the first layouts some macro columns had about a thousand M4 spacing
+# violations at their pins and others almost none, depending only on where
+# the west edge fell against the M3 and M5 tracks. The six columns at this
+# offset had at most three each.
+set track_period_nm 144
+set edge_offset_nm  88
+set base_pitch_nm   48
 
 proc place_pair_slot {inst left low side} {
-  global macro_width pair_gap track_pitch_nm edge_offset_nm
+  global macro_width pair_gap track_period_nm edge_offset_nm base_pitch_nm
   set x_nm [expr {round(1000.0 * ($left + $side * ($macro_width + $pair_gap)))}]
-  set x_nm [expr {$x_nm - $x_nm % $track_pitch_nm + $edge_offset_nm}]
+  set x_nm [expr {$x_nm - $x_nm % $track_period_nm + $edge_offset_nm}]
   set y_nm [expr {round(1000.0 * $low)}]
-  set y_nm [expr {$y_nm - $y_nm % $track_pitch_nm}]
+  set y_nm [expr {$y_nm - $y_nm % $base_pitch_nm}]
   place_macro -macro_name [$inst getName] -orientation R0 -exact \
     -location [list [expr {$x_nm / 1000.0}] [expr {$y_nm / 1000.0}]]
 }
