@@ -74,8 +74,10 @@ module ao_sweep #(
   localparam integer PIPE_LATENCY = RAM_LATENCY + CORE_LATENCY;
 
   // Credits cover every beat from its read to its pop, so the output buffer
-  // never fills and the read pipeline has no stall.
-  localparam integer FIFO_DEPTH = PIPE_LATENCY + 2;
+  // never fills and the read pipeline has no stall. The loop is the pipeline,
+  // the buffer write, its read, the head queue and the credit return, four
+  // cycles past PIPE_LATENCY, so fewer credits would cost beats.
+  localparam integer FIFO_DEPTH = PIPE_LATENCY + 4;
   localparam integer FIFO_AW = $clog2(FIFO_DEPTH);
   localparam integer CREDIT_W = $clog2(FIFO_DEPTH + 1);
   localparam [FIFO_AW-1:0] FIFO_LAST = FIFO_DEPTH[FIFO_AW-1:0] - 1'b1;
