@@ -1264,3 +1264,15 @@ BUILDERS.update(long_random.BUILDERS)
 from . import host_cases  # noqa: E402
 
 BUILDERS.update(host_cases.BUILDERS)
+
+from . import window_cases  # noqa: E402
+
+BUILDERS.update(window_cases.BUILDERS)
+
+from . import table_cases  # noqa: E402
+
+BUILDERS.update(table_cases.BUILDERS)
+
+from . import zero_cases  # noqa: E402
+
+BUILDERS.update(zero_cases.BUILDERS)
