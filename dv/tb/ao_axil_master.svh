@@ -6,17 +6,20 @@ class ao_axil_master;
   int unsigned       gap_pct;
   int unsigned       stall_pct;
 
-  // Handshake times of the last write and read
+  // Handshake times of the last write and read. The write time is the
+  // later of its AW and W handshakes.
+  time               aw_time;
+  time               w_time;
   time               write_time;
-  time               b_time;
   time               ar_time;
 
   function new(virtual ao_axil_if vif);
     this.vif   = vif;
     gap_pct    = 25;
     stall_pct  = 25;
+    aw_time    = 0;
+    w_time     = 0;
     write_time = 0;
-    b_time     = 0;
     ar_time    = 0;
   endfunction
 
@@ -59,8 +62,14 @@ class ao_axil_master;
         aborted = 1'b1;
         return;
       end
-      if (vif.awvalid && vif.awready) aw_done = 1'b1;
-      if (vif.wvalid && vif.wready) w_done = 1'b1;
+      if (vif.awvalid && vif.awready) begin
+        aw_done = 1'b1;
+        aw_time = $time;
+      end
+      if (vif.wvalid && vif.wready) begin
+        w_done = 1'b1;
+        w_time = $time;
+      end
       if (aw_done && w_done) write_time = $time;
       if (aw_wait > 0) aw_wait--;
       if (w_wait > 0) w_wait--;
@@ -77,8 +86,7 @@ class ao_axil_master;
         return;
       end
       if (vif.bvalid && vif.bready) begin
-        resp   = vif.bresp;
-        b_time = $time;
+        resp = vif.bresp;
         break;
       end
     end

@@ -810,8 +810,9 @@ class ao_script;
     end
   endtask
 
-  // A register write and read at once. The read returns OLD when it was taken
-  // no later than the write, NEW when taken after B, and either in between.
+  // A register write and read at once. A read whose address is taken on the
+  // write's edge or before it returns OLD, and one taken on any later edge
+  // returns NEW, whether or not B has been sent.
   task automatic cmd_register_pair(bit want_error);
     logic [255:0] write_addr;
     logic [255:0] write_data;
@@ -826,8 +827,7 @@ class ao_script;
     bit           write_aborted;
     bit           read_aborted;
     bit           early;
-    bit           late;
-    bit           ok;
+    logic [ 31:0] expected;
 
     if (!arity(5, 6) || !arg_hex(1, 4, write_addr) || !arg_hex(2, 8, write_data)) return;
     if (!arg_hex(3, 4, read_addr) || !arg_hex(4, 8, previous) || !arg_hex(5, 8, updated)) return;
@@ -855,25 +855,29 @@ class ao_script;
                  want
              )
              ));
-    early = axil.ar_time <= axil.write_time;
-    late = axil.ar_time > axil.b_time;
-    ok = (data & mask[31:0]) === (previous[31:0] & mask[31:0]);
-    if (!early) ok = (late ? 1'b0 : ok) || (data & mask[31:0]) === (updated[31:0] & mask[31:0]);
-    sb.check(read_resp === RESP_OKAY && ok, $sformatf(
-             "read %04h beside a write gave %08h %s, expected %s mask %08h OKAY",
+    early    = axil.ar_time <= axil.write_time;
+    expected = early ? previous[31:0] : updated[31:0];
+    sb.note($sformatf(
+            "register read %04h at %0t beside a write %04h at %0t (AW at %0t, W at %0t)",
+            read_addr[15:0],
+            axil.ar_time,
+            write_addr[15:0],
+            axil.write_time,
+            axil.aw_time,
+            axil.w_time
+            ));
+    sb.check(read_resp === RESP_OKAY && (data & mask[31:0]) === (expected & mask[31:0]), $sformatf(
+             "read %04h beside a write gave %08h %s, expected %08h mask %08h OKAY (AR at %0t, AW at %0t, W at %0t)",
              read_addr[15:0],
              data,
              resp_name(
                  read_resp
              ),
-             early ? $sformatf(
-                 "%08h", previous[31:0]
-             ) : (late ? $sformatf(
-                 "%08h", updated[31:0]
-             ) : $sformatf(
-                 "%08h or %08h", previous[31:0], updated[31:0]
-             )),
-             mask[31:0]
+             expected,
+             mask[31:0],
+             axil.ar_time,
+             axil.aw_time,
+             axil.w_time
              ));
   endtask
 
