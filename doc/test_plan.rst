@@ -106,10 +106,18 @@ ready stalls on the outputs, unless the table says otherwise.
    top_macros_lat2            top_smoke_4lane_lat2 with the macro RAM wrapper
    top_sens_macros            top_sens with the macro RAM wrapper
    top_host_traffic           image and accumulator loads beside readbacks, write and read
-                              bursts over the same beats, AXI4-Lite writes beside reads,
+                              bursts over the same beats, AXI4-Lite writes beside reads
+                              with the old or new value checked by the read's edge,
                               bursts and idle writes refused in RUN, burst order
    top_reset_first            a transfer on every port in the first cycle after a reset
                               and after a background reset, no ready before it
+   top_macros_strict_lat1     top_macros_lat1 with the strict macro models, which turn
+                              unknown enables and addresses and a row read and written on
+                              one edge into X (listed as a known issue)
+   top_macros_strict_lat2     top_macros_lat2 with the strict macro models (listed as a
+                              known issue)
+   top_sens_macros_strict     top_sens_macros with the strict macro models (listed as a
+                              known issue)
    ========================== ===========================================================
 
 ``make regress SEEDS=N`` runs ``top_long_random`` on N further seeds, from
@@ -195,7 +203,8 @@ Anchoveta-OSEM Interface Specification.
    counters and their latency     8.3    every case
    sens build                     9      top_sens, top_sens_limits,
                                          top_sens_macros
-   RAM wrapper with macros        (2)    top_macros_*, top_sens_macros
+   RAM wrapper with macros        (2)    top_macros_*, top_sens_macros,
+                                         top_sens_macros_strict
    matching and wait bound        (1)    unit_arbiter_*                 cg_lanes.cp_*_grants
    ============================== ====== ============================== ===========================
 

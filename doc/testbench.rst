@@ -129,6 +129,34 @@ of 2. A case run with another latency must expect it in HW_UNITS. With
 runner adds the macros' simulation models in ``dv/macros``. Both the
 simulator and Verilator 5 run it.
 
+By default the macro models read the old word when one row is read and
+written on one edge, and ignore an unknown enable or address. Defining
+``AO_MACRO_STRICT`` as well gives them the stricter behavior below, for the
+cases that the macro's Liberty leaves undefined. A write changes only the bits
+whose mask is one or unknown, so only those bits are corrupted.
+
+.. table:: Strict macro models
+
+   ====================================== =========================================
+   Condition at a rising clock edge       Result
+   ====================================== =========================================
+   write enable unknown, address known    written bits of the addressed row become X
+   write enable one or unknown, address   written bits of every row that the
+   unknown                                address can select become X
+   read enable or read address unknown    read data becomes X
+   one row read and written on one edge   written bits of the read data are X,
+                                          the row itself is written normally
+   clock unknown                          ``$error``, and a port whose enable is
+                                          not zero acts as with its enable unknown
+   ====================================== =========================================
+
+Each model prints a note with its instance, the time, the row and the mask
+for the first 20 of these events, apart from an unknown clock, which is
+always an error. An X that reaches a checked result fails the run through
+the testbench's four-state compares, and the RAM wrapper's checker fails on
+unknown read data in any bit that was written before. Verilator has two
+states only, so these checks are meaningful in the simulator alone.
+
 The run-time options are listed below.
 
 .. table:: Run-time options
@@ -232,9 +260,9 @@ which are decimal. The commands are listed below.
                                      expect OLD when AR was taken first and
                                      NEW otherwise
    ``rw WADDR WDATA RADDR OLD NEW``  AXI4-Lite write and read at once, expect
-   ``[MASK]``                        OKAY, and OLD if the read was taken no
-                                     later than the write, NEW if after B,
-                                     either in between
+   ``[MASK]``                        OKAY, and OLD if AR was taken no later
+                                     than the last of AW and W, NEW if AR was
+                                     taken on any later edge
    ``rw_err WADDR WDATA RADDR OLD``  as ``rw``, with the write answered
    ``NEW [MASK]``                    SLVERR
    ``contended COUNT``               at least COUNT bursts were contended so
