@@ -834,10 +834,12 @@ class and the TOF clip and weights are absent (t = 2^24 for every step). It
 has no image banks, no forward pass and no ratio unit. The backprojection
 scale of an event is sc = norm(mult * L) with sc.e increased by ACC_FRAC - 60,
 converted to (M, s) as in section 6.5, so the accumulator holds 2^ACC_FRAC
-times the sum of the system matrix elements. At a subset-end marker the sweep
-writes one output voxel for each accumulator voxel and clears the
-accumulator. It takes no inverse sensitivity stream, and it has no
-pass-through, so ACC_DIRTY and EMPTY_SUBSETS play no part.
+times the sum of the system matrix elements. The scale of a LOR is written
+SCALE_LATENCY = 5 cycles after a lane accepts it, and its backward pass can
+start in the next cycle. At a subset-end marker the sweep writes one output
+voxel for each accumulator voxel and clears the accumulator. It takes no
+inverse sensitivity stream, and it has no pass-through, so ACC_DIRTY and
+EMPTY_SUBSETS play no part.
 
 .. code-block:: text
 

@@ -289,6 +289,13 @@ the arbiter takes every push it is offered.
 Other lane inputs: ``ctl_rec_valid[l]``, ``ctl_rec``, the table write bus
 (TOF table), ``reg_tof_en`` and, in the sens build, ``reg_acc_frac``.
 
+In the sens build ``ao_lane_scale`` forms the scale of each accepted record
+in five stages. Three stages take mult x L from piece products in
+``ao_setup_mul``, one stage normalizes the product, and the last registers
+the exponent sum, the clamps and the selected mantissa and shift. The slot
+stays QUEUED until the scale is written, and its tag enters the backward
+queue in the same cycle.
+
 ``ao_arbiter`` is instantiated once per side with a payload width. Its inputs
 are every lane's pushes (LANES x 4 valid, bank and payload) and its outputs
 are the full flags (LANES x BANKS), one matched request per bank

@@ -78,9 +78,14 @@ module ao_lane_checker #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [2:0] SLOT_FREE = 3'd0;
+  localparam logic [2:0] SLOT_QUEUED = 3'd1;
   localparam logic [2:0] SLOT_RATIO = 3'd5;
+  localparam logic [2:0] SLOT_READY = 3'd6;
   localparam int IMG_W = BANK_AW + 27;
   localparam int ACC_W = BANK_AW + 32;
+
+  // Sens scale: three multiply stages, the normalize and the output register
+  localparam int SCALE_LATENCY = 4 + AO_FNORM_LATENCY;
 
   logic [ 2:0] slot_state[4];
   logic [10:0] out_count [4];
@@ -338,6 +343,13 @@ module ao_lane_checker #(
 
     a_free_after_passes :
     assert property (@(posedge clk) disable iff (!rst_n) freed_q |-> freed_ok_q);
+
+    if (SENS != 0) begin : g_sens_scale
+      a_scale_latency :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          accept_here |-> ##SCALE_LATENCY slot_state[s] == SLOT_QUEUED
+                          ##1 slot_state[s] == SLOT_READY);
+    end
   end
 
   // ---------------------------------------------------------------------------
