@@ -99,6 +99,16 @@ set read_args [list -top $top -define AO_USE_MACROS -language 1364-2005]
 foreach dir $includes {
   lappend read_args -include $dir
 }
+
+# SYNTH_BOXES names modules kept as black boxes, one box for each set of
+# parameters, so that the logic around them can be checked alone.
+if {[info exists env(SYNTH_BOXES)] && $env(SYNTH_BOXES) ne ""} {
+  foreach module $env(SYNTH_BOXES) {
+    lappend read_args -blackbox $module
+  }
+  lappend read_args -boxes_by_parameters
+}
+
 dict for {name value} $params {
   lappend read_args -parameter $name=$value
 }
