@@ -79,14 +79,15 @@ module fakeregfile_128x64 (
     end
   endfunction
 
-  // Read and write of one row on one edge: the written bits read as X. The
-  // port whose edge is seen second schedules the X after the read data.
+  // Read and write of one row on one edge: the whole read word is X, because
+  // the Liberty defines no outcome. The port whose edge is seen second
+  // schedules the X after the read data.
   task collide;
     reg same_edge;
     begin
       same_edge = read_time == $time && write_time == $time;
       if (same_edge && read_on && write_on && may_select(write_row, read_row)) begin
-        rdata_out <= corrupt(array[read_row], write_bits);
+        rdata_out <= {WIDTH{1'bx}};
         notes = notes + 1;
         if (notes <= NOTE_LIMIT)
           $display(
