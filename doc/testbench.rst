@@ -132,8 +132,10 @@ simulator and Verilator 5 run it.
 By default the macro models read the old word when one row is read and
 written on one edge, and ignore an unknown enable or address. Defining
 ``AO_MACRO_STRICT`` as well gives them the stricter behavior below, for the
-cases that the macro's Liberty leaves undefined. A write changes only the bits
-whose mask is one or unknown, so only those bits are corrupted.
+cases that the macro's Liberty leaves undefined. A write with an unknown
+enable or address corrupts only the bits whose mask is one or unknown
+(written bits), because a write changes no other bit. A read of a row
+written on the same edge returns X in every bit, whatever the mask.
 
 .. table:: Strict macro models
 
@@ -144,8 +146,8 @@ whose mask is one or unknown, so only those bits are corrupted.
    write enable one or unknown, address   written bits of every row that the
    unknown                                address can select become X
    read enable or read address unknown    read data becomes X
-   one row read and written on one edge   written bits of the read data are X,
-                                          the row itself is written normally
+   one row read and written on one edge   read data is X, the row is written
+                                          normally
    clock unknown                          ``$error``, and a port whose enable is
                                           not zero acts as with its enable unknown
    ====================================== =========================================
