@@ -48,12 +48,17 @@ ready stalls on the outputs, unless the table says otherwise.
    top_smoke_1lane            one subset through a single lane, image and counters
    top_smoke_4lane            one subset over four lanes, marker behind a continuous
                               stream with every lane busy
+   top_smoke_4lane_lat2       top_smoke_4lane events at a bank read latency of 2
    top_shuffle_4lane          one event set in two orders over a hot region, equal
                               accumulator, image and counters
    top_saturate               hot region that saturates the accumulator, in two orders,
                               ACC_SATURATED and UPDATE_SATURATIONS
+   top_scale_clamp            the top_saturate hot region at ACC_FRAC = 63, where the
+                              scale is clamped to its largest mantissa
    top_corners                LORs at 45 degrees on each axis pair, tangent to or missing
                               the FOV, TOF centers outside the FOV
+   top_steep                  LORs on every entry of the length table for each dominant
+                              axis
    top_rejects                every reject class at 5 %, sequence gap, stale run with
                               resync, time mark, RESYNC command
    top_rejects_robust         faulted stream against its clean copy, image bit-identical
@@ -68,11 +73,19 @@ ready stalls on the outputs, unless the table says otherwise.
    top_control_modes          RUN and CLEAR_ACC against open bursts, bursts and idle
                               writes in CLEAR, DRAIN and SWEEP, RUN cleared in DRAIN and
                               in SWEEP, RUN and CLEAR_ACC in one write
+   top_control_edges          limited register values, register and host accesses right
+                              after reset, a CRC failure as the first word after reset
+                              and after RESYNC, FLUSH and RUN in one write before any
+                              tlast, reset in CLEAR, no stream gaps
    top_dirty_flag             zero accumulator bytes, events with mult zero and LORs with
                               no used corner, pass-through, ACC_DIRTY set and cleared
+   top_ratio_burst            groups of four LORs whose step counts fall so that all
+                              four lanes ask the ratio unit in one cycle, no stream gaps
    top_resets                 reset in RUN, DRAIN and SWEEP and with a host write burst
                               open, first access after each reset
    top_sens                   sens build, random LORs and the inverse sweep
+   top_sens_limits            sens build, mult zero and a scale above the largest
+                              mantissa
    top_smoke_4lane_xinit      top_smoke_4lane from a random start state, seed 3
    top_markers_xinit          top_markers from a random start state, seed 4
    unit_arbiter_pnr_it2       arbiter at 4 lanes and 16 banks, two iterations, random
