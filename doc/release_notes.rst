@@ -1,0 +1,280 @@
+.. ============================================================================
+.. release_notes.rst : contents, targets and results of release 1.0
+.. ============================================================================
+
+==================================
+Anchoveta-OSEM Release 1.0 Notes
+==================================
+
+1 Release
+=========
+
+Release 1.0 holds both builds of the kernel. The recon build (top
+``ao_recon``, file list ``rtl/recon.f``) is the full list-mode OSEM kernel.
+The sens build (top ``ao_sens``, file list ``rtl/sens.f``) backprojects LORs
+weighted by their multiplicative factor only and ends with a sweep that
+writes the inverse sensitivity image. It has no TOF check, image banks,
+forward pass, ratio unit or update multiply. The VERSION register of both
+builds reads 0x00010000 (Anchoveta-OSEM Interface Specification, section
+8.1), which every top-level case of the suite checks.
+
+The tops take their size as parameters, whose defaults are the full size.
+Each of the three sizes below also exists as a localparam include file.
+
+.. table:: Sizes
+
+   ====== ================= ============== ===== ===== ======= ===== =====
+   Size   Size file         Image          Lanes Banks RAM     Queue Match
+                                                       latency depth iter.
+   ====== ================= ============== ===== ===== ======= ===== =====
+   full   ao_size_full.vh   128 x 128 x 96 4     16    2       4     2
+   pnr    ao_size_pnr.vh    32 x 32 x 16   4     16    1       4     2
+   formal ao_size_formal.vh 4 x 4 x 2      2     4     1       4     2
+   ====== ================= ============== ===== ===== ======= ===== =====
+
+Every size takes up to 128 rings of 1,024 crystals. The full size is
+synthesized and measured for throughput. The pnr size is the size of the
+simulation suite, of the layout and of the quick throughput run, and the
+formal size is that of the proofs.
+
+The reference flow is the ASAP7 PDK with one 384 MHz clock (2,604 ps), setup
+at the WC corner and hold at the BC corner. With macros enabled, every array
+over 4,096 bits is tiled from the PDK's 128 x 64 register-file macros. The
+recon build then holds 109 macros at the pnr size and 9,229 at the full size,
+of which 96 and 9,216 are bank macros.
+
+2 Targets and Results
+=====================
+
+Every target of the requirements is listed below with its measured figure
+and the make target that measured it. Each figure comes from the last run of
+its target, and the text below a table says where that run came before the
+release RTL. Rows marked "not yet measured" belong to runs that had not ended
+when these notes were written, and each is also carried in the Known Issues.
+The full suite (``make test``) was not run again for these notes.
+
+2.1 Performance and accuracy
+----------------------------
+
+The figures of the data path are listed below.
+
+.. table:: Performance and accuracy
+
+   ===================== ========================= ========================= ==================== =======
+   Target                Required                  Measured                  Make target          State
+   ===================== ========================= ========================= ==================== =======
+   Throughput, full size at most 16 cycles an      10.931 cycles an event    make throughput      met
+                         event on average (about   (35.1 million events a
+                         24 million events a       second)
+                         second), 100,000 events
+                         of a uniform cylinder,
+                         200 ps, 2 mm voxels
+   Throughput, pnr size  as above, 10,000 events   8.107 cycles an event     make throughput-pnr  met
+   Per-event accuracy    forward projection within 5.84 x 10^-4 worst        make test            met
+                         2^-10 of float64 wherever (top_corners), under the
+                         it exceeds the floor      FLOOR rule
+   Image accuracy        within 0.1% RMS of        0.0244% worst             make test            met
+                         float64 inside the FOV    (top_corners)
+                         after one subset
+   Robustness            5% of words corrupted in  image bit-identical,      make test            met
+                         every reject class, image every counter equal to    (top_rejects_robust)
+                         bit-identical, counters   the number injected
+                         exact
+   ===================== ========================= ========================= ==================== =======
+
+The per-event target holds only while FLOOR follows the rule of the
+Anchoveta-OSEM Interface Specification, section 6.8, and the Known Issues
+carry the cases outside it. The accuracy figures are the worst of the cases
+in Anchoveta-OSEM Reference Model, section 4.1, and every case checks the
+design's results against the model to the bit. Throughput is measured by its
+own two targets, outside the suite.
+
+2.2 Verification
+----------------
+
+The figures of the verification runs are listed below.
+
+.. table:: Verification
+
+   ===================== ========================= ========================= ==================== =======
+   Target                Required                  Measured                  Make target          State
+   ===================== ========================= ========================= ==================== =======
+   Lint                  Verilator -Wall and slang passed                    make lint            met
+                         clean on both builds,
+                         each waiver with a reason
+   Elaboration           no latch, combinational   passed                    make elab            met
+                         loop, undriven or
+                         multiply driven net
+   Line coverage         90% after listed          100.0% (1,720 of 1,720)   make coverage        met
+                         exclusions
+   Branch coverage       90% after listed          100.0% (626 of 626)       make coverage        met
+                         exclusions
+   Cover points          every point of the test   131 of 131                make coverage        met
+                         plan
+   Mutants               30 one-line faults or     116 rows, 58 control,     make mutants-all     missed
+                         more, half control, every 105 killed, 6 proved      (in batches)
+                         survivor killed or        equivalent, 2 waived, 3
+                         proved, at most two       open
+                         waived
+   Proofs                every task passes at the  29 of 29 tasks            make formal          met
+                         formal size, each with
+                         its depth
+   Resets                reset in mid-traffic and  top_resets,               make test            met
+                         a transfer on every port  top_reset_midstream and
+                         in the first cycle after  top_reset_first pass
+                         it
+   Long random traffic   top_long_random passes on passed on seed 101        make regress         met
+                         further seeds
+   ===================== ========================= ========================= ==================== =======
+
+The coverage figures were measured on the suite before the last change to
+the sweep's output buffer and have not been measured since. The mutant table
+misses its target by three open survivors (M76, M116 and M126), while the CI
+share of 64 rows passes, because the open rows are listed.
+
+The proofs cover the four properties of the requirements, each as listed
+below with its tasks, engine and depth.
+
+.. table:: Proofs
+
+   =========== ================================== ====================== ===================================
+   Group       Property                           Tasks                  Engine and depth
+   =========== ================================== ====================== ===================================
+   Matching    grants form a matching, and a      arbiter iter1, iter2,  abc pdr, unbounded
+               queued request is popped within W  wide_iter1, wide_iter2
+               cycles
+   Accumulator a word changes by exactly the      rmw lat1, lat2         k-induction, depth 8
+               increments issued, also back to
+               back
+   Completion  every accepted event completes one lane slot, engine_fwd, k-induction, depth 10 (slot) and 8
+               forward and one backward pass      engine_bwd, bound_fwd, (others), and bmc of the whole lane
+               within COMPLETE_BOUND cycles       bound_bwd, complete,   for 20 cycles
+                                                  bounded
+   Rejects     a rejected event never reaches a   screen forward,        k-induction, depth 6
+               lane                               forward_sens
+   Sweep       the sweep never overlaps work in   control drain, with    abc pdr, unbounded
+               flight                             the idle flags above
+   =========== ================================== ====================== ===================================
+
+Every proved property is also a concurrent assertion in a bound checker and
+runs in every simulation. The sweep property rests on the exact idle flags
+of the arbiter, the read-modify-write and the lanes, while the ratio unit's
+own idle flag is checked in simulation only (Formal Proofs, section 2.7).
+
+2.3 Implementation
+------------------
+
+The synthesis, layout and sign-off figures are listed below. The synthesis
+slack is the layout estimate of the synthesis tool, which counts wires, the
+clock tree and port buffers.
+
+.. table:: Implementation
+
+   ===================== ========================= ========================= ==================== =======
+   Target                Required                  Measured                  Make target          State
+   ===================== ========================= ========================= ==================== =======
+   Full-size synthesis   synthesized with macros   +57 ps, 910,076 cells,    make synth           met
+                         and timed at 384 MHz      9,229 macros
+   Recon synthesis, pnr  timed at 384 MHz          +5 ps, 547,853 cells,     make synth-pnr       met
+                                                   109 macros
+   Sens synthesis, pnr   timed at 384 MHz          -11 ps, 359,593 cells,    make synth-sens-pnr  missed
+                                                   82 macros
+   Matching loop         two iterations within a   +436 ps (full size),      make synth           met
+                         cycle at 384 MHz          +609 ps (pnr size)        make synth-pnr
+   Routing               every net routed          not yet measured          make pnr             open
+   Router DRC            no violation              not yet measured          make pnr             open
+   Routed setup, WC      no negative slack at 384  not yet measured          make pnr             open
+                         MHz
+   Routed hold, BC       no negative slack         not yet measured          make pnr             open
+   Routed equivalence    routed netlist proved     not yet measured          make eqcheck         open
+                         equal to the RTL
+   Routed gate level     top_smoke_4lane passes    not yet measured          make gls             open
+                         from unknown values, and
+                         every control output is
+                         known after reset
+   ===================== ========================= ========================= ==================== =======
+
+After global routing, the pnr-size layout had +303 ps of setup slack and
++8 ps of hold slack, with no violation. The gate-level case passed all 7,025
+checks on the synthesized netlist. Both runs came before the last change to
+the sweep, and the routed rows above stay open until ``make pnr``, ``make
+eqcheck`` and ``make gls`` have run on the release RTL. The sens build has
+not been through layout.
+
+3 Continuous Integration
+========================
+
+CI runs the command below, which is also the test command of the project.
+
+.. code-block:: text
+
+   make lint elab test formal mutants coverage
+
+The targets and their last measured run times are listed below. The whole
+command has not been timed in one run.
+
+.. table:: CI targets
+
+   ============= ============================================== ====================================
+   Target        Work                                           Run time
+   ============= ============================================== ====================================
+   lint          Verilator -Wall and slang on both builds       15 s, measured on a fresh clone
+   elab          elaboration of both builds by synthesis        under 1 s, measured on a fresh clone
+   test          model tests, unit testbenches and top-level    not measured in one run
+                 cases of the suite
+   formal        29 proof tasks                                 14 min 41 s with three jobs, heavily
+                                                                loaded machine
+   mutants       the first two rows of every unit (64 rows)     about 8 min on eight cores
+                                                                (estimate)
+   coverage      the suite with line, branch and cover points   25 min 31 s with four jobs, heavily
+                                                                loaded machine
+   ============= ============================================== ====================================
+
+The estimate of the mutant share comes from its single-job row time, as
+given in Anchoveta-OSEM RTL Mutants, section 4. The requirements aim CI at
+half an hour. Run one after another, formal, mutants and coverage alone take
+about 48 minutes by the figures above, so that aim is not met.
+
+4 Runs Outside CI
+=================
+
+The targets below run outside CI. The results and run times of this release
+were measured on a fresh clone with an empty home folder, with at most two
+threads on a shared eight-core machine, unless the row says otherwise.
+
+.. table:: Targets outside CI
+
+   ================ ============================================ ================= ===================================
+   Target           Work                                         Result            Run time
+   ================ ============================================ ================= ===================================
+   throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.107     6 min 29 s
+   synth-pnr        recon build at the pnr size                  +5 ps             1 min 50 s
+   synth-sens-pnr   sens build at the pnr size                   -11 ps            1 min 37 s
+   synth            recon build at the full size                 +57 ps            4 min 19 s, 4.0 GB
+   regress SEEDS=1  top_long_random on seed 101                  passed            1 min 4 s
+   throughput       throughput at the full size, 100,000 events  passed, 10.931    about 15 min on eight cores
+   mutants-all      every row of the mutation table              not run in one    about 12 min on eight cores
+                                                                 go                (estimate)
+   pnr              recon build at the pnr size through layout   not yet measured  22 min to the end of global
+                                                                                   route on six threads
+   eqcheck          pnr-size netlist against the RTL             not yet measured  not yet measured
+   gls              top_smoke_4lane on the routed netlist        not yet measured  about 3 min on the synthesized
+                                                                                   netlist
+   ================ ============================================ ================= ===================================
+
+``make gls`` needs the routed netlist of ``make pnr`` and stops at once
+without it, and ``GLS_NETLIST`` names another netlist.
+
+5 Known Issues
+==============
+
+The Known Issues document lists every open issue, missed target and feature
+not yet built, each with its reason, and it is part of this release. The
+main ones are listed below.
+
+* The routed layout, its equivalence proof and the gate-level run of the
+  routed netlist are not yet measured.
+* Three survivors of the mutation table are open.
+* The per-event accuracy target holds under the FLOOR rule only.
+* The sens build misses the clock by the synthesis tool's layout estimate.
+* CI takes longer than the half hour it aims at.

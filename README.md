@@ -31,10 +31,14 @@ sensitivity-normalized update is applied at every subset boundary.
 
 ## Features
 
+* Two builds from one RTL: the recon build, the full kernel, and the sens
+  build, which backprojects LORs weighted by their multiplicative factor and
+  writes the inverse sensitivity image.
 * 128-bit event stream with CRC-8, sequence-gap checking and seven reject
   classes, each with its own counter.
-* LOR setup from crystal tables, dominant-axis choice, Newton reciprocals,
-  conservative FOV and ±3 sigma TOF window clipping.
+* LOR setup from crystal tables for up to 128 rings of 1,024 crystals,
+  dominant-axis choice, Newton reciprocals, conservative FOV and ±3 sigma TOF
+  window clipping.
 * Four lanes, each with forward and backward Joseph steppers, bilinear
   weights and an interpolated Gaussian TOF table.
 * Per-lane per-bank queues and iterative request-grant-accept matching on both
@@ -47,8 +51,10 @@ sensitivity-normalized update is applied at every subset boundary.
   checks and empty-subset pass-through.
 * AXI4-Lite registers and tables, AXI4 image and accumulator access.
 
-The ports, registers and numerics are specified in `doc/interface.rst`, the
-units in `doc/microarchitecture.rst` and the register offsets for software in
+This is release 1.0, and the VERSION register reads 0x00010000. The ports,
+registers and numerics are specified in the Interface Specification and the
+units in the Microarchitecture, both in `doc/`, beside the Release 1.0 Notes,
+which list every target with its result. Software takes the register map from
 `sw/ao_osem_regs.h`.
 
 ## Building and testing
@@ -62,25 +68,29 @@ make lint elab test formal mutants coverage
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis finds no latch, loop, undriven or multiply driven net, and
 `make test` runs the model's own tests, the unit testbenches and the
-top-level cases of `dv/tests/suite.txt` with their accuracy checks.
-`make formal` runs the SymbiYosys proofs of `dv/formal`, `make mutants` the
-CI share of the mutation table of `dv/mutants` (the first two rows of every
-unit) and `make coverage` the Verilator coverage runs against the test plan.
+top-level cases of `dv/tests/suite.txt` with their accuracy checks. `make formal` runs
+the 29 SymbiYosys tasks of `dv/formal`, `make mutants` the CI share of the
+mutation table of `dv/mutants` (the first two rows of every unit) and
+`make coverage` the Verilator coverage runs against the test plan.
 
-The targets below run outside CI.
+The targets below run outside CI. The run times marked as measured were
+taken on a fresh clone with at most two threads on a shared eight-core
+machine.
 
-| Target | Work | Run time on 8 cores |
+| Target | Work | Run time |
 |---|---|---|
-| `make mutants-all` | every row of the mutation table | about 12 min (estimate) |
-| `make regress SEEDS=N` | `top_long_random` on N further seeds | about 2 min a seed |
-| `make throughput`, `make throughput-pnr` | throughput at full size and at the pnr size | about 15 min, about 3 min |
-| `make synth`, `make synth-pnr`, `make synth-sens-pnr` | synthesis at full size and at the pnr size | about 4 min, about 1.5 min |
-| `make pnr` | recon build at the pnr size through layout | 22 min to the end of global route on 6 threads; detailed route not yet finished |
-| `make eqcheck` | synthesized netlist against the RTL | ended undecided after 48 min |
-| `make gls` | `top_smoke_4lane` on a netlist from unknown values | about 3 min on the synthesized netlist |
+| `make throughput-pnr` | throughput at the pnr size, 10,000 events | 6.5 min, measured |
+| `make throughput` | throughput at full size, 100,000 events | about 15 min on eight cores |
+| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 1.8 min and 1.6 min, measured |
+| `make synth` | recon build at full size | 4.3 min and 4.0 GB, measured |
+| `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1 min a seed, measured |
+| `make mutants-all` | every row of the mutation table | about 12 min on eight cores (estimate) |
+| `make pnr` | recon build at the pnr size through layout | 22 min to the end of global route on six threads, detailed route not yet finished |
+| `make eqcheck` | pnr-size netlist against the RTL | ended undecided after 48 min |
+| `make gls` | `top_smoke_4lane` on the routed netlist from unknown values | about 3 min on the synthesized netlist |
 
-The tools behind each target, with their versions and the steps they run,
-are listed in `tools/README.rst`.
+`make gls` takes another netlist by `GLS_NETLIST`, and stops at once when no
+routed netlist exists.
 
 ## Measured results
 
@@ -88,29 +98,40 @@ are listed in `tools/README.rst`.
 |---|---|---|---|
 | Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | 10.931 cycles an event | `make throughput` |
 | Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.107 cycles an event | `make throughput-pnr` |
-| Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 5.8e-4 (corners), 4.1e-4 (uniform cylinder), under the FLOOR rule | `make test` |
+| Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 5.8e-4, under the FLOOR rule | `make test` |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.024% | `make test` |
-| Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (top_rejects_robust) |
-| Setup slack after global route, WC, pnr size | no negative slack at 384 MHz | +303 ps (detailed route not finished) | `make pnr` |
-| Hold slack after global route, BC, pnr size | no negative slack | +8 ps (detailed route not finished) | `make pnr` |
-| Detailed-route DRC violations | none | not finished, 5,951 at the last pass run | `make pnr` |
-| Equivalence of the pnr-size netlist with the RTL | proved | undecided, counted as failed | `make eqcheck` |
-| `top_smoke_4lane` on the synthesized netlist from unknown values | passes | passes, 7,025 checks | `make gls` |
-| Matching loop at two iterations | 384 MHz | +690 ps slack | `make synth-pnr` |
+| Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (`top_rejects_robust`) |
+| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | +5 ps slack, 547,853 cells | `make synth-pnr` |
+| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | -11 ps slack, 359,593 cells | `make synth-sens-pnr` |
+| Synthesis at full size, layout estimate | 384 MHz | +57 ps slack, 910,076 cells, 9,229 macros | `make synth` |
+| Matching loop at two iterations | 384 MHz | +609 ps slack at the pnr size, +436 ps at full size | `make synth-pnr`, `make synth` |
+| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | not yet measured | `make pnr` |
+| Routed hold slack at BC, pnr size | no negative slack | not yet measured | `make pnr` |
+| Router DRC violations, every net routed | none | not yet measured | `make pnr` |
+| Routed netlist equal to the RTL | proved | not yet measured | `make eqcheck` |
+| `top_smoke_4lane` on the routed netlist from unknown values | passes | not yet measured | `make gls` |
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
 | Test plan cover points | all | 131 of 131 | `make coverage` |
 | Mutants killed or proved equivalent | every row, at most two waived | 105 killed, 6 equivalent, 2 waived, 3 open of 116 | `make mutants-all` (run in batches) |
 | Proofs at the formal size | all | 29 of 29 tasks pass | `make formal` |
 
-Synthesis counts and per-unit paths, and the layout, equivalence and
-gate-level results, are in `syn/README.rst`. The proofs are in
-`dv/formal/README.rst`, the mutation results in `dv/mutants/README.rst` and
-the throughput breakdown in `dv/perf/README.rst`.
+After global routing the pnr-size layout had +303 ps of setup slack at WC
+and +8 ps of hold slack at BC, and the gate-level case passed on the
+synthesized netlist. The Release 1.0 Notes give the source of every figure,
+the Synthesis and Timing notes in `syn/` the counts, per-unit paths and
+layout state, and the notes in `dv/formal`, `dv/mutants` and `dv/perf` the
+proofs, the mutation results and the throughput breakdown.
 
 ## Known issues
 
-`doc/known_issues.rst` lists every open issue, missed target and unbuilt
-feature with its reason. The main ones are the detailed route of the
-pnr-size layout, which has not yet run to its end, the undecided equivalence
-proof, and the per-event precision target, which holds under the FLOOR rule
-of the specification only.
+The Known Issues document in `doc/` lists every open issue, missed target
+and unbuilt feature with its reason. The main ones are the detailed route of
+the pnr-size layout, which has not yet run to its end, the undecided
+equivalence proof, the three open mutants, and the per-event precision
+target, which holds under the FLOOR rule of the specification only.
+
+## Tools
+
+The tools behind each make target, with their versions and the steps they
+run, are listed in `tools/README.rst`, and every command of the in-house
+tools is kept in `tools/`.
