@@ -252,12 +252,14 @@ threads on a shared eight-core machine, unless the row says otherwise.
    synth-sens-pnr   sens build at the pnr size                   -11 ps            1 min 37 s
    synth            recon build at the full size                 +57 ps            4 min 19 s, 4.0 GB
    regress SEEDS=1  top_long_random on seed 101                  passed            1 min 4 s
-   throughput       throughput at the full size, 100,000 events  passed, 10.931    about 15 min on eight cores
+   throughput       throughput at the full size, 100,000 events  passed, 10.931    about 15 min on eight cores, last
+                                                                                   documented run
    mutants-all      every row of the mutation table              not run in one    about 12 min on eight cores
                                                                  go                (estimate)
    pnr              recon build at the pnr size through layout   not yet measured  22 min to the end of global
                                                                                    route on six threads
-   eqcheck          pnr-size netlist against the RTL             not yet measured  not yet measured
+   eqcheck          pnr-size netlist against the RTL             not yet measured  48 min to no answer, on the RTL
+                                                                                   before the re-pipelining
    gls              top_smoke_4lane on the routed netlist        not yet measured  about 3 min on the synthesized
                                                                                    netlist
    ================ ============================================ ================= ===================================
