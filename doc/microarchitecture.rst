@@ -330,7 +330,16 @@ RAM_LATENCY + 2 cycles after ``arb_bank_valid``. The RAM word is registered
 once before the add. The base of the add is chosen one stage ahead from the
 RAM word and the results of the last RAM_LATENCY + 2 adds, so an increment
 that directly follows one to the same word takes that result and the adder
-stage holds only a two-way select and the add. ``rmw_inc_pulse`` and
+stage holds only a two-way select and the add.
+
+The bank RAM is organized as NVOX / (2 BANKS) rows of two words, word w in
+half w mod 2 of row w / 2. Every write-back writes its whole row, the
+updated word beside the value of its neighbour that travelled with it, and
+forwarding compares rows, so an increment that follows one to either word of
+its row takes the row from that result. A register-file row that is read on
+the edge that writes it returns undefined data, in the unwritten columns too,
+and the row organization makes every such read one that forwarding replaces.
+Direct writes keep a 32-bit mask on their half of the row. ``rmw_inc_pulse`` and
 ``rmw_sat_pulse`` follow the write by one cycle, and ``rmw_idle`` stays low
 until they have been issued. The ports are listed below.
 
@@ -366,7 +375,15 @@ and read ``img_rd_data`` and ``acc_rd_data`` (the banks' ``rmw_rd_data``). The s
 no command is pending (``ctl_cmd_pending``), and drives ``hm_burst_open``
 and ``hm_acc_write_nonzero``.
 
-The sweep's output buffer holds PIPE_LATENCY + 2 beats in a RAM behind
+The sweep reads each accumulator word and clears it after its data has
+returned. It clears a row of two words once the odd word's data is back, the
+even word in that cycle and the odd word in the next, so no clear meets a
+read of its own row. The image write of a beat trails its read by
+PIPE_LATENCY cycles, and a read is held back for a cycle when the image write
+of that cycle falls in the four-word macro row it would read. That can only
+happen after reads were held back by the output buffer or the invsens stream.
+
+The sweep's output buffer holds PIPE_LATENCY + 4 beats in a RAM behind
 ``ao_ram_1r1w`` (read latency 1), with a two-beat head queue that drives the
 image stream. A flop array of that depth would pass the 4,096-bit limit of
 the RAM wrapper in the sens build.
@@ -409,7 +426,18 @@ at most 14 x 14 bits, one stage for the pieces and one for their sum.
 ``ram_rd_en``, ``ram_rd_addr``, ``ram_rd_data``, ``ram_wr_en``,
 ``ram_wr_addr``, ``ram_wr_data`` and ``ram_wr_mask`` (one bit per data bit).
 Read data appears LATENCY cycles after ``ram_rd_en`` and holds until the next
-read. A read and a write to one address in the same cycle return the old
-data. Arrays of 4,096 bits or less are flops. Larger arrays are tiled from
+read. Arrays of 4,096 bits or less are flops. Larger arrays are tiled from
 the PDK's 1R1W register-file macros when ``AO_USE_MACROS`` is defined, and
-are a behavioral array otherwise.
+are a behavioral array otherwise. Words narrower than 64 bits are packed
+into a macro row (two 32-bit or four 16-bit words).
+
+The register-file Liberty gives no outcome for a row that is read and
+written on one edge, so a read of a word written in the same cycle is
+undefined, and with macros so is a read of any word that shares a macro row
+with the written one. Flops and the behavioral array return the old data in
+both cases. Every user of the wrapper either never reads such a row or
+discards the data: the accumulator banks forward by rows (section 4.6), the
+sweep orders its clears and image writes (section 4.7), and the host port
+never overlaps a read burst with a write burst. The strict simulation models
+of the macros return X for such reads, and the RAM wrapper checker fails on
+an X read of a written word.

@@ -129,9 +129,11 @@ module ao_sweep #(
   wire missing_last;
   wire clear_write;
   wire flush_take;
+  wire img_row_busy;
 
   assign beat_last = (beat_addr == LAST_BEAT);
-  assign can_issue = (state == ST_STREAM) && !issue_done && (credit != {CREDIT_W{1'b0}});
+  assign can_issue = (state == ST_STREAM) && !issue_done && (credit != {CREDIT_W{1'b0}})
+      && !img_row_busy;
   assign invsens_take = can_issue && !input_ended && (SENS == 0);
   assign issue = can_issue && (input_ended || s_axis_invsens_tvalid || (SENS != 0));
   assign early_last = invsens_take && s_axis_invsens_tvalid && s_axis_invsens_tlast && !beat_last;
@@ -294,6 +296,15 @@ module ao_sweep #(
   assign out_rot = rot_pipe[PIPE_LATENCY];
   assign out_keep = keep_pipe[PIPE_LATENCY];
 
+  // A macro row holds four image words, and a row read on the edge that
+  // writes it returns undefined data. An issue therefore waits a cycle when
+  // the image write of that cycle falls in the row it would read, which can
+  // only happen when reads were held back within the last PIPE_LATENCY cycles.
+  localparam integer IMG_ROW_SHIFT = 2;
+
+  assign img_row_busy = (SENS == 0) && out_valid && !out_keep
+      && ((out_addr >> IMG_ROW_SHIFT) == (beat_addr >> IMG_ROW_SHIFT));
+
   // ===========================================================================
   // Per-bank datapath and bank ports
   // ===========================================================================
@@ -361,15 +372,35 @@ module ao_sweep #(
     end
   endgenerate
 
-  // The accumulator word is cleared as its data returns, after the read has
-  // been served, so the order of a read and a write to one word is never an
-  // issue.
+  // The accumulator is cleared a row of two words at a time, once the data of
+  // the row's odd word has returned: the even word then and the odd word a
+  // cycle later. A macro row read on the edge that writes it returns
+  // undefined data, and reads run ahead in address order, so no clear then
+  // meets a read of its own row.
+  reg                clear_odd_q;
+  reg  [BANK_AW-1:0] clear_odd_addr_q;
+  wire               clear_even = data_valid && data_addr[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_odd_q <= 1'b0;
+    end else begin
+      clear_odd_q <= clear_even;
+    end
+  end
+
+  always @(posedge clk) begin
+    clear_odd_addr_q <= data_addr;
+  end
+
+  wire [BANK_AW-1:0] clear_addr = clear_odd_q ? clear_odd_addr_q : {data_addr[BANK_AW-1:1], 1'b0};
+
   assign swp_acc_rd_en   = {BANKS{issue}};
-  assign swp_acc_wr_en   = {BANKS{data_valid || clear_write}};
+  assign swp_acc_wr_en   = {BANKS{clear_even || clear_odd_q || clear_write}};
   assign swp_img_rd_addr = {BANKS{beat_addr}};
   assign swp_acc_rd_addr = {BANKS{beat_addr}};
   assign swp_img_wr_addr = {BANKS{out_addr}};
-  assign swp_acc_wr_addr = {BANKS{clear_write ? beat_addr : data_addr}};
+  assign swp_acc_wr_addr = {BANKS{clear_write ? beat_addr : clear_addr}};
   assign swp_img_wr_data = result_banked;
   assign swp_img_wr_mask = {(BANKS * AO_VOXEL_W) {1'b1}};
   assign swp_acc_wr_data = {(BANKS * AO_ACC_W) {1'b0}};

@@ -31,8 +31,11 @@ module ao_ram_1r1w_checker #(
     known_s2 = '0;
   end
 
+  // A read of the word written on the same edge is undefined, because the
+  // macros leave a row read and written together undefined. Its user must
+  // discard it, which the scoreboard checks.
   always @(posedge clk) begin
-    if (ram_rd_en) known_s1 <= written_q[ram_rd_addr];
+    if (ram_rd_en) known_s1 <= (ram_wr_en && ram_wr_addr == ram_rd_addr) ? '0 : written_q[ram_rd_addr];
     known_s2 <= known_s1;
     if (ram_wr_en) written_q[ram_wr_addr] <= written_q[ram_wr_addr] | ram_wr_mask;
   end

@@ -9,6 +9,7 @@ module ao_rmw_cover #(
     input wire               rmw_valid_s0,
     input wire [HISTORY-1:0] rmw_hit_s0,
     input wire               rmw_sat_pulse,
+    input wire               rmw_neighbour_add,
     input wire               dir_sel,
     input wire               dir_wr_en
 );
@@ -40,6 +41,7 @@ module ao_rmw_cover #(
     }
     cp_multiple_hits: coverpoint (hits > 1) iff (rst_n && rmw_valid_s0) {bins seen = {1'b1};}
     cp_saturation: coverpoint rmw_sat_pulse iff (rst_n) {bins seen = {1'b1};}
+    cp_neighbour_add: coverpoint rmw_neighbour_add iff (rst_n) {bins seen = {1'b1};}
     cp_direct_write: coverpoint (dir_sel && dir_wr_en) iff (rst_n) {bins seen = {1'b1};}
   endgroup
 
@@ -55,6 +57,8 @@ bind ao_rmw ao_rmw_cover #(
     .rmw_valid_s0 (rmw_valid_s0),
     .rmw_hit_s0   (rmw_hit_s0),
     .rmw_sat_pulse(rmw_sat_pulse),
+    // an add based on the other word of the row written just before
+    .rmw_neighbour_add(rmw_valid_s[PIPE-1] & rmw_fwd_add[0] & ~rmw_same_half_q),
     .dir_sel      (dir_sel),
     .dir_wr_en    (dir_wr_en)
 );

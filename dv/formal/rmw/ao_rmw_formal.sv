@@ -117,14 +117,20 @@ module ao_rmw_formal #(
   // WRITE_DELAY cycles later and in issue order, of the saturated sum of the
   // word and the increment, so the word always holds its start value plus the
   // sum of the increments issued.
-  wire                ram_wr_en = u_dut.u_ram.ram_wr_en;
-  wire  [BANK_AW-1:0] ram_wr_addr = u_dut.u_ram.ram_wr_addr;
-  wire  [  ACC_W-1:0] ram_wr_data = u_dut.u_ram.ram_wr_data;
-  wire  [  ACC_W-1:0] ram_wr_mask = u_dut.u_ram.ram_wr_mask;
-  wire                word_write = ram_wr_en && ram_wr_addr == track_addr;
+  // The RAM holds two words a row, and the tracked word is one half of its
+  // row.
+  localparam int ROW_AW = BANK_AW - 1;
 
-  logic [  ACC_W-1:0] word;
-  logic [  ACC_W-1:0] word_known;
+  wire               ram_wr_en = u_dut.u_ram.ram_wr_en;
+  wire  [ROW_AW-1:0] ram_wr_addr = u_dut.u_ram.ram_wr_addr;
+  wire  [ROW_AW-1:0] track_row = track_addr[BANK_AW-1:1];
+  wire               track_half = track_addr[0];
+  wire  [ ACC_W-1:0] ram_wr_data = u_dut.u_ram.ram_wr_data[track_half*ACC_W+:ACC_W];
+  wire  [ ACC_W-1:0] ram_wr_mask = u_dut.u_ram.ram_wr_mask[track_half*ACC_W+:ACC_W];
+  wire               word_write = ram_wr_en && ram_wr_addr == track_row && ram_wr_mask != '0;
+
+  logic [ ACC_W-1:0] word;
+  logic [ ACC_W-1:0] word_known;
 
   always_ff @(posedge clk) begin
     if (!started) begin
@@ -138,9 +144,9 @@ module ao_rmw_formal #(
   // The model matches the RAM itself, which lets induction close
   always_comb begin
     if (started) begin
-      for (int a = 0; a < (1 << BANK_AW); a++) begin
-        if (BANK_AW'(a) == track_addr) begin
-          assert (((u_dut.u_ram.g_array.array_q[a] ^ word) & word_known) == '0);
+      for (int a = 0; a < (1 << ROW_AW); a++) begin
+        if (ROW_AW'(a) == track_row) begin
+          assert (((u_dut.u_ram.g_array.array_q[a][track_half*ACC_W+:ACC_W] ^ word) & word_known) == '0);
         end
       end
     end
@@ -173,10 +179,15 @@ module ao_rmw_formal #(
 
   always_comb begin
     if (checking && !dir_sel) begin
-      assert (word_write == hit_due);
-      if (hit_due) assert (ram_wr_mask == ACC_MAX);
+      // A write-back for the neighbour word writes the whole row, and must
+      // leave this word as it is.
+      if (hit_due) assert (word_write && ram_wr_mask == ACC_MAX);
       if (hit_due && word_known == '1) begin
         assert (ram_wr_data == word_expected);
+      end
+      if (word_write && !hit_due) begin
+        assert (ram_wr_mask == ACC_MAX);
+        assert (((ram_wr_data ^ word) & word_known) == '0);
       end
     end
   end
