@@ -672,12 +672,13 @@ below.
                                          reset, so bursts alternate while both
                                          wait
    AXI4 read after a write burst         sees the written data once B was sent
-   AXI4-Lite read and write together     both are served; a read whose address is
-                                         taken on the edge that takes the write's
-                                         data returns the value before the write,
-                                         and a read taken on any later edge
-                                         returns the written value, whether or
-                                         not B has been sent
+   AXI4-Lite read and write together     both are served; the write takes effect
+                                         on the edge that takes the later of its
+                                         AW and W; a read whose address is taken
+                                         on that edge or before returns the value
+                                         before the write, and a read taken on any
+                                         later edge returns the written value,
+                                         whether or not B has been sent
    counter event and COUNTER_CLEAR       the clear wins and the event is not counted
    sticky set and a W1C write            the set wins and the bit stays one
    CLEAR_ACC and RUN pending together    CLEAR first, RUN after it ends
