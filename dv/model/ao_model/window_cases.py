@@ -49,10 +49,12 @@ def tof_range(middle, half, fov):
 def edge_candidates(model, rings, crystals, side, window_min, steps):
     """(TOF_WINDOW, ends, tof) of events whose range is empty by one LSB.
 
-    On the lo side the window's low edge lands exactly on the plane above
-    the FOV range, on the hi side its high edge lands one LSB below the
-    plane under it. The product TOF_WINDOW x IL then lies within
-    CARRY_MARGIN of a carry, so a half-width one LSB wider opens the range.
+    On the lo side the window's low edge lands exactly on plane hi + 2, so
+    the clipped start lies one plane past the FOV range. On the hi side the
+    high edge lies one LSB below plane lo - 1, so the clipped end lies one
+    plane before it. TOF_WINDOW is chosen so that its product with IL lies
+    within CARRY_MARGIN of a carry, and a half-width one LSB wider then
+    opens the range.
     """
     found = []
     tof_bin = model.reg["TOF_BIN"]
