@@ -116,8 +116,8 @@ The figures of the verification runs are listed below.
                          survivor killed or        equivalent, 2 waived, 3
                          proved, at most two       open
                          waived
-   Proofs                every task passes at the  29 of 29 tasks            make formal          met
-                         formal size, each with
+   Proofs                every task passes at the  29 of 29 tasks in the     make formal          met
+                         formal size, each with    last full run
                          its depth
    Resets                reset in mid-traffic and  top_resets,               make test            met
                          a transfer on every port  top_reset_midstream and
@@ -156,8 +156,9 @@ below with its tasks, engine and depth.
                flight                             the idle flags above
    =========== ================================== ====================== ===================================
 
-Every proved property is also a concurrent assertion in a bound checker and
-runs in every simulation. The sweep property rests on the exact idle flags
+The tasks of the proof that FLOOR never reads zero came after the last full
+run and are not counted above. Every proved property is also a concurrent
+assertion in a bound checker and runs in every simulation. The sweep property rests on the exact idle flags
 of the arbiter, the read-modify-write and the lanes, while the ratio unit's
 own idle flag is checked in simulation only (Formal Proofs, section 2.7).
 
@@ -173,14 +174,14 @@ clock tree and port buffers.
    ===================== ========================= ========================= ==================== =======
    Target                Required                  Measured                  Make target          State
    ===================== ========================= ========================= ==================== =======
-   Full-size synthesis   synthesized with macros   +57 ps, 910,076 cells,    make synth           met
+   Full-size synthesis   synthesized with macros   +51 ps, 918,520 cells,    make synth           met
                          and timed at 384 MHz      9,229 macros
-   Recon synthesis, pnr  timed at 384 MHz          +5 ps, 547,853 cells,     make synth-pnr       met
+   Recon synthesis, pnr  timed at 384 MHz          +27 ps, 568,793 cells,    make synth-pnr       met
                                                    109 macros
-   Sens synthesis, pnr   timed at 384 MHz          -11 ps, 359,593 cells,    make synth-sens-pnr  missed
+   Sens synthesis, pnr   timed at 384 MHz          +17 ps, 368,634 cells,    make synth-sens-pnr  met
                                                    82 macros
-   Matching loop         two iterations within a   +436 ps (full size),      make synth           met
-                         cycle at 384 MHz          +609 ps (pnr size)        make synth-pnr
+   Matching loop         two iterations within a   +516 ps (full size),      make synth           met
+                         cycle at 384 MHz          +655 ps (pnr size)        make synth-pnr
    Routing               every net routed          not yet measured          make pnr             open
    Router DRC            no violation              not yet measured          make pnr             open
    Routed setup, WC      no negative slack at 384  not yet measured          make pnr             open
@@ -199,7 +200,9 @@ After global routing, the pnr-size layout had +303 ps of setup slack and
 checks on the synthesized netlist. Both runs came before the last change to
 the sweep, and the routed rows above stay open until ``make pnr``, ``make
 eqcheck`` and ``make gls`` have run on the release RTL. The sens build has
-not been through layout.
+not been through layout. The synthesis figures were measured on a fresh
+clone of the release RTL, after the accumulator banks moved to whole-row
+writes.
 
 3 Continuous Integration
 ========================
@@ -218,12 +221,12 @@ command has not been timed in one run.
    ============= ============================================== ====================================
    Target        Work                                           Run time
    ============= ============================================== ====================================
-   lint          Verilator -Wall and slang on both builds       15 s, measured on a fresh clone
-   elab          elaboration of both builds by synthesis        under 1 s, measured on a fresh clone
+   lint          Verilator -Wall and slang on both builds       20 s, measured on a fresh clone
+   elab          elaboration of both builds by synthesis        2 s, measured on a fresh clone
    test          model tests, unit testbenches and top-level    not measured in one run
                  cases of the suite
-   formal        29 proof tasks                                 14 min 41 s with three jobs, heavily
-                                                                loaded machine
+   formal        proof tasks at the formal size                 14 min 41 s for 29 tasks with three
+                                                                jobs, heavily loaded machine
    mutants       the first two rows of every unit (64 rows)     about 8 min on eight cores
                                                                 (estimate)
    coverage      the suite with line, branch and cover points   25 min 31 s with four jobs, heavily
@@ -247,11 +250,11 @@ threads on a shared eight-core machine, unless the row says otherwise.
    ================ ============================================ ================= ===================================
    Target           Work                                         Result            Run time
    ================ ============================================ ================= ===================================
-   throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.107     6 min 29 s
-   synth-pnr        recon build at the pnr size                  +5 ps             1 min 50 s
-   synth-sens-pnr   sens build at the pnr size                   -11 ps            1 min 37 s
-   synth            recon build at the full size                 +57 ps            4 min 19 s, 4.0 GB
-   regress SEEDS=1  top_long_random on seed 101                  passed            1 min 4 s
+   throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.107     7 min 33 s
+   synth-pnr        recon build at the pnr size                  +27 ps            1 min 55 s
+   synth-sens-pnr   sens build at the pnr size                   +17 ps            1 min 15 s
+   synth            recon build at the full size                 +51 ps            4 min 20 s, 4.1 GB
+   regress SEEDS=1  top_long_random on seed 101                  passed            1 min 29 s
    throughput       throughput at the full size, 100,000 events  passed, 10.931    about 15 min on eight cores, last
                                                                                    documented run
    mutants-all      every row of the mutation table              not run in one    about 12 min on eight cores
@@ -278,5 +281,4 @@ main ones are listed below.
   routed netlist are not yet measured.
 * Three survivors of the mutation table are open.
 * The per-event accuracy target holds under the FLOOR rule only.
-* The sens build misses the clock by the synthesis tool's layout estimate.
 * CI takes longer than the half hour it aims at.

@@ -69,7 +69,7 @@ make lint elab test formal mutants coverage
 synthesis finds no latch, loop, undriven or multiply driven net, and
 `make test` runs the model's own tests, the unit testbenches and the
 top-level cases of `dv/tests/suite.txt` with their accuracy checks. `make formal` runs
-the 29 SymbiYosys tasks of `dv/formal`, `make mutants` the CI share of the
+the SymbiYosys tasks of `dv/formal`, `make mutants` the CI share of the
 mutation table of `dv/mutants` (the first two rows of every unit) and
 `make coverage` the Verilator coverage runs against the test plan.
 
@@ -79,11 +79,11 @@ machine.
 
 | Target | Work | Run time |
 |---|---|---|
-| `make throughput-pnr` | throughput at the pnr size, 10,000 events | 6.5 min, measured |
+| `make throughput-pnr` | throughput at the pnr size, 10,000 events | 7.5 min, measured |
 | `make throughput` | throughput at full size, 100,000 events | about 15 min on eight cores |
-| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 1.8 min and 1.6 min, measured |
-| `make synth` | recon build at full size | 4.3 min and 4.0 GB, measured |
-| `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1 min a seed, measured |
+| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 1.9 min and 1.2 min, measured |
+| `make synth` | recon build at full size | 4.3 min and 4.1 GB, measured |
+| `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1.5 min a seed, measured |
 | `make mutants-all` | every row of the mutation table | about 12 min on eight cores (estimate) |
 | `make pnr` | recon build at the pnr size through layout | 22 min to the end of global route on six threads, detailed route not yet finished |
 | `make eqcheck` | pnr-size netlist against the RTL | ended undecided after 48 min |
@@ -101,10 +101,10 @@ routed netlist exists.
 | Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 5.8e-4, under the FLOOR rule | `make test` |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.024% | `make test` |
 | Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (`top_rejects_robust`) |
-| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | +5 ps slack, 547,853 cells | `make synth-pnr` |
-| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | -11 ps slack, 359,593 cells | `make synth-sens-pnr` |
-| Synthesis at full size, layout estimate | 384 MHz | +57 ps slack, 910,076 cells, 9,229 macros | `make synth` |
-| Matching loop at two iterations | 384 MHz | +609 ps slack at the pnr size, +436 ps at full size | `make synth-pnr`, `make synth` |
+| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | +27 ps slack, 568,793 cells, 109 macros | `make synth-pnr` |
+| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +17 ps slack, 368,634 cells, 82 macros | `make synth-sens-pnr` |
+| Synthesis at full size, layout estimate | 384 MHz | +51 ps slack, 918,520 cells, 9,229 macros | `make synth` |
+| Matching loop at two iterations | 384 MHz | +655 ps slack at the pnr size, +516 ps at full size | `make synth-pnr`, `make synth` |
 | Routed setup slack at WC, pnr size | no negative slack at 384 MHz | not yet measured | `make pnr` |
 | Routed hold slack at BC, pnr size | no negative slack | not yet measured | `make pnr` |
 | Router DRC violations, every net routed | none | not yet measured | `make pnr` |
@@ -113,7 +113,7 @@ routed netlist exists.
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
 | Test plan cover points | all | 131 of 131 | `make coverage` |
 | Mutants killed or proved equivalent | every row, at most two waived | 105 killed, 6 equivalent, 2 waived, 3 open of 116 | `make mutants-all` (run in batches) |
-| Proofs at the formal size | all | 29 of 29 tasks pass | `make formal` |
+| Proofs at the formal size | all | 29 of 29 tasks pass in the last full run | `make formal` |
 
 After global routing the pnr-size layout had +303 ps of setup slack at WC
 and +8 ps of hold slack at BC, and the gate-level case passed on the
