@@ -131,6 +131,20 @@ ready stalls on the outputs, unless the table says otherwise.
                               known issue)
    top_sens_macros_strict     top_sens_macros with the strict macro models (listed as a
                               known issue)
+   top_window_edges           events whose step range is empty because a TOF window edge
+                              lies one LSB beyond the FOV range, on both edges and in both
+                              orientations, with TOF_WINDOW chosen so that the window
+                              product lies within 511 of a carry, EMPTY_RANGE and
+                              RATIO_CLAMPS
+   top_table_order            tables loaded ring table first, the TOF table loaded again
+                              between runs, part of the in-ring table loaded again, table
+                              writes refused in RUN
+   top_zero_ratio             zero image, so that every forward sum is zero, and uniform
+                              image, with mult and add zero, below and above FLOOR
+   top_zero_direction         crystals moved onto shared points, so that LORs run along z
+                              and endpoints coincide, with and without TOF
+   top_sens_scale_zero        sens build with SENS_SCALE = 0, mult zero and a scale
+                              above the largest mantissa
    ========================== ===========================================================
 
 ``make regress SEEDS=N`` runs ``top_long_random`` on N further seeds, from
@@ -169,10 +183,13 @@ Anchoveta-OSEM Interface Specification.
    time marks and subset markers  5.3    top_rejects, top_markers       cp_time_mark,
                                                                         cp_subset_marker
    setup, dominant axis, FOV and  6.3    top_corners, top_smoke_*,      cp_empty_range
-   TOF clip                              model tests
+   TOF clip                              top_window_edges,
+                                         top_zero_direction,
+                                         model tests
    steps, bilinear and TOF        6.4    top_smoke_*, top_corners,
    weights                               top_shuffle_4lane
-   ratio, floor and clamp         6.5    top_smoke_*, top_dirty_flag    cp_ratio_clamp
+   ratio, floor and clamp         6.5    top_smoke_*, top_dirty_flag,   cp_ratio_clamp
+                                         top_zero_ratio
    accumulator saturation         6.6    top_saturate, unit_rmw_*       cp_acc_saturated,
                                                                         cg_rmw.cp_saturation
    same-voxel increments          6.6    top_shuffle_4lane,             cg_rmw.cp_distance,
@@ -210,12 +227,15 @@ Anchoveta-OSEM Interface Specification.
                                          top_saturate
    register map, SLVERR, idle     8.1    top_markers,                   cg_ports.cp_axil_*_error
    writes, limits, reset values          top_reset_midstream
+   table writes in any order,     8.1    top_table_order
+   reloads, refused outside IDLE
    irq and sticky bits            8.1    top_markers, top_framing       cg_sticky, cp_irq
    AXI4 windows, errors, SLVERR   8.2    top_markers,                   cg_ports.cp_axi_*
    bursts in RUN                         top_control_modes
    counters and their latency     8.3    every case
    sens build                     9      top_sens, top_sens_limits,
-                                         top_sens_macros
+                                         top_sens_macros,
+                                         top_sens_scale_zero
    RAM wrapper with macros        (2)    top_macros_*, top_sens_macros,
                                          top_sens_macros_strict
    matching and wait bound        (1)    unit_arbiter_*                 cg_lanes.cp_*_grants
@@ -237,31 +257,35 @@ sections 1 and 2.
 
 .. table:: Proofs
 
-   ======= ============================================ =========================================
-   Proof   Property                                     Sizes, engine and depth
-   ======= ============================================ =========================================
-   arbiter grants form a matching, a matched queue is   2 lanes, 4 banks, 1 and 2 iterations;
-           non-empty, a requesting head is popped       2 lanes, 8 banks, queue depth 2, 1 and 2
-           within the stated wait bound                 iterations; abc pdr, unbounded
-   rmw     one tracked accumulator word changes by      RAM latency 1 and 2; k-induction, depth 8
-           exactly the increments issued, also back to
-           back, and saturates
-   control a sweep starts only after every idle flag    2 lanes; abc pdr, unbounded
-           has been high for four cycles, or as a
-           CLEAR from IDLE; SWEEP and CLEAR end only on
-           the sweep done pulse; records are dispatched
-           and stream words taken only in RUN
-   screen  every word taken is counted once with one    recon and sens builds; k-induction,
-           outcome; only accepted events and subset     depth 6
-           ends are forwarded, once and in order, so a
-           rejected event never reaches a lane; the
-           sens build counts no TOF reject
-   lane    every accepted record makes one forward and  2 lanes, 4 banks, 4 x 4 x 2 image;
-           one backward pass and then frees its slot;   k-induction, depth 8 and 10; the whole
-           the idle flag is exact; the slot is free     lane by abc bmc3 for 20 cycles
-           again at most COMPLETE_BOUND cycles (563)
-           after the accept
-   ======= ============================================ =========================================
+   ========== ============================================ =========================================
+   Proof      Property                                     Sizes, engine and depth
+   ========== ============================================ =========================================
+   arbiter    grants form a matching, a matched queue is   2 lanes, 4 banks, 1 and 2 iterations;
+              non-empty, a requesting head is popped       2 lanes, 8 banks, queue depth 2, 1 and 2
+              within the stated wait bound                 iterations; abc pdr, unbounded
+   rmw        one tracked accumulator word changes by      RAM latency 1 and 2; k-induction, depth 8
+              exactly the increments issued, also back to
+              back, and saturates
+   control    a sweep starts only after every idle flag    2 lanes; abc pdr, unbounded
+              has been high for four cycles, or as a
+              CLEAR from IDLE; SWEEP and CLEAR end only on
+              the sweep done pulse; records are dispatched
+              and stream words taken only in RUN
+   screen     every word taken is counted once with one    recon and sens builds; k-induction,
+              outcome; only accepted events and subset     depth 6
+              ends are forwarded, once and in order, so a
+              rejected event never reaches a lane; the
+              sens build counts no TOF reject
+   lane       every accepted record makes one forward and  2 lanes, 4 banks, 4 x 4 x 2 image;
+              one backward pass and then frees its slot;   k-induction, depth 8 and 10; the whole
+              the idle flag is exact; the slot is free     lane by abc bmc3 for 20 cycles
+              again at most COMPLETE_BOUND cycles (563)
+              after the accept
+   fnorm_zero FLOOR never reads zero out of reset; with    register block; abc pdr, unbounded.
+              FLOOR = 0 allowed, a ratio unit whose zero   Ratio unit at 2 lanes; cover, 36 cycles
+              normalize results carry a free exponent
+              returns another scale than the RTL
+   ========== ============================================ =========================================
 
 The sweep never overlaps work in flight. This follows from the control proof
 and the exact idle flags of the arbiter, the read-modify-write and the lanes
