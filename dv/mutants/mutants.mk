@@ -24,17 +24,10 @@ MUTANT_WAIVERS := M60 M72
 # -----------------------------------------------------------------------------
 # Open survivors, listed in the known issues: reported, but no failure
 # -----------------------------------------------------------------------------
-# M76: the table registers hold the last table write, so writing the ring
-# entry again without the strobe stores the value it already holds. The proof
-# would span the register block and the setup.
-# M116: the fault raises the TOF half-width by one LSB only when the low
-# sixteen bits of the window product are within 511 of a carry, and that moves
-# a step bound only when a window edge lies within one LSB of a step. A case
-# built from the model's window arithmetic would be needed to reach it.
 # M126: the exponent of a zero normalize result is read without its zero flag
-# only for the floor of the ratio unit, so it matters only when FLOOR is zero.
-# A case with FLOOR = 0 and the usual events does not reach it.
-MUTANT_OPEN := M76 M116 M126
+# by the ratio floor, and FLOOR never reads zero (formal task fnorm_zero floor).
+# No proof yet covers the other users of the normalize module.
+MUTANT_OPEN := M126
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
