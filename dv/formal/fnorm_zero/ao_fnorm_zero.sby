@@ -47,6 +47,7 @@ async2sync
 techmap
 opt -fast
 setundef -zero
+~floor: setundef -zero -init
 
 [files]
 rtl/ao_ratio.v
