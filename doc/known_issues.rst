@@ -19,41 +19,28 @@ known issue and does not fail ``make test``.
    ==== ============================================= ==========================================================
    No.  Issue                                         Reason and state
    ==== ============================================= ==========================================================
-   1    Detailed route of the recon build not         ``make pnr`` took the recon build at the pnr size through
-        finished                                      global route with no setup or hold violation at WC and BC
-                                                      (best: +303 ps setup and +8 ps hold after global route, 0
-                                                      slew, capacitance or fan-out violations). Detailed route
-                                                      stalled in every run at 6,000 to 11,000 M4 spacing
-                                                      violations beside the pins of register-file macros whose
-                                                      edges sat off the M3 and M5 tracks (best: 5,951 after pass
-                                                      5). The placement now puts every macro edge at the offset
-                                                      that routed clean, but that layout has not been run to its
-                                                      end. The routed slack, DRC and antenna figures, the routed
-                                                      netlist and the run time of ``make pnr`` therefore do not
-                                                      exist.
-   2    Equivalence not proved                        ``make eqcheck`` on the flat pnr-size netlist ended
+   1    Equivalence not proved                        ``make eqcheck`` on the flat pnr-size netlist ended
                                                       undecided twice (the reset synchronizer flop found no
                                                       partner in the reference), which counts as a failure.
                                                       Proofs unit by unit have not been run.
-   3    Gate level on a routed netlist not run        ``make gls`` runs ``top_smoke_4lane`` from unknown values
-                                                      on a netlist. It passed on the synthesized netlists (7,025
-                                                      checks) but no routed netlist exists. The float64 ratio
-                                                      check and counter deposits are not available at gate
-                                                      level.
-   4    Synthesis layout estimate misses the clock    On the re-pipelined RTL the layout estimate of ``make
-                                                      synth-pnr`` misses 384 MHz by 11 ps (setup clip slope
-                                                      product) and that of ``make synth-sens-pnr`` by 20 ps.
-                                                      Layout closed setup after global route regardless.
-   5    Ideal-clock timing is negative after          By the synthesis tool's ideal-clock view with fan-out
-        synthesis                                     wires and no repair, the worst paths at the pnr size are
-                                                      in the stepper's TOF weight product (-428 ps), the setup's
-                                                      start-position products (-415 ps) and the ratio unit's
-                                                      float multiply (-244 ps) (``make synth-pnr``). The tool
-                                                      spends spare time on area until its own layout estimate is
-                                                      just met, so these figures move by about 100 ps between
-                                                      runs and serve only to rank paths. The routed figures of
-                                                      ``make pnr`` are the measure.
-   6    Per-event accuracy holds under the FLOOR rule The 2^-10 target holds where FLOOR follows the rule of the
+   2    Gate level runs one case without timing       ``make gls`` passed ``top_smoke_4lane`` on the routed
+                                                      netlist of ``make pnr`` from unknown values (7,025
+                                                      checks). It is the only case run at gate level, and it
+                                                      runs without timing (``-nospecify``). The float64 ratio
+                                                      check and counter deposits are not available on a flat
+                                                      netlist.
+   3    Ideal-clock timing is negative after          By the synthesis tool's ideal-clock view with fan-out
+        synthesis                                     wires and no buffering, the worst paths of ``make
+                                                      synth-pnr`` are the control state's fan-out to the write
+                                                      masks of the 64 accumulator macros (-679 ps, 4,096 pins),
+                                                      the setup's length product (-300 ps), the stepper's TOF
+                                                      weight product (-292 ps) and the ratio unit's float
+                                                      multiply (-149 ps). The tool spends spare time on area
+                                                      until its own layout estimate is just met, so these
+                                                      figures move by 100 ps or more between runs and serve only
+                                                      to rank paths. The routed figures of ``make pnr`` (+288 ps
+                                                      at WC) are the measure.
+   4    Per-event accuracy holds under the FLOOR rule The 2^-10 target holds where FLOOR follows the rule of the
         only                                          interface specification, section 6.8. The largest FLOOR is
                                                       16 counts, so the rule can be kept at the pnr size only
                                                       while the largest voxel stays below about 3.7. With the
@@ -62,24 +49,28 @@ known issue and does not fail ``make test``.
                                                       whose model forward sums missed 2^-10 against float64 (1.5
                                                       x 10^-3 and 1.2 x 10^-3). ``top_long_random`` therefore
                                                       sets FLOOR by the rule for each subset.
-   7    Sens build lane scale multiply                In the sens build, the first stage of ``ao_lane_scale``
-                                                      holds a 24 x 17 multiply right behind the record bus, at
-                                                      -208 ps by the ideal-clock view of a pnr-size synthesis of
-                                                      the sens build. The sens build has not been through
-                                                      layout.
-   8    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
+   5    Sens build not laid out                       The sens build is synthesized at the pnr size (``make
+                                                      synth-sens-pnr``, layout estimate met by 17 ps) but has
+                                                      not been through layout. Its lane scale now takes its
+                                                      multiply in pieces over three stages. By the ideal-clock
+                                                      view its worst paths are the accumulator mask fan-out
+                                                      (-262 ps), the lane increment (-182 ps) and the setup's
+                                                      length product (-181 ps). The sweep's reciprocal into the
+                                                      scale multiply measured -380 ps in one synthesis and -98
+                                                      ps in the next.
+   6    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
                                                       sixteen voxels a cycle, which is large for a sweep that
                                                       runs once per sensitivity image.
-   9    DRAIN is entered by polling                   ``top_control_modes`` reaches DRAIN by polling the state,
+   7    DRAIN is entered by polling                   ``top_control_modes`` reaches DRAIN by polling the state,
                                                       so the host bursts and RUN clear aimed at DRAIN may land
                                                       in the first cycles of SWEEP instead. Both states give the
                                                       same outcome.
-   10   Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio unit
+   8    Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio unit
                                                       in one cycle is reached by ``top_ratio_burst`` with its
                                                       fixed seed only. Records are dispatched about every second
                                                       cycle, so the four forward passes must end in the same
                                                       cycle.
-   11   Completion bound is layered                   The completion bound is proved in two layers. The pass
+   9    Completion bound is layered                   The completion bound is proved in two layers. The pass
                                                       engines are proved under a bounded full flag taken from
                                                       the arbiter's proved wait bound, and the abstract lane
                                                       then assumes that every image read returns within its
@@ -90,7 +81,7 @@ known issue and does not fail ``make test``.
                                                       forward-sum latencies in the lane harnesses and checker
                                                       are written as numbers, so a longer pipeline there must be
                                                       followed by hand.
-   12   Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
+   10   Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
                                                       read past its depth) are waived, because the faulted value
                                                       is never read. M76 (ring table rewritten with the value it
                                                       holds), M116 (TOF window half-width one LSB high) and M126
@@ -100,27 +91,27 @@ known issue and does not fail ``make test``.
                                                       case built from the model's window arithmetic.
                                                       ``ao_setup_recip`` has two mutants, because it has only
                                                       two distinct lines that a fault can be drawn on.
-   13   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
+   11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
                                                       of 116) to keep CI short. ``make mutants-all`` runs the
                                                       whole table. Every row has been run, in batches, after the
                                                       last RTL change to its unit, but the whole table has not
                                                       been run in one go.
-   14   Macro models are lenient                      The simulation models of the register-file macros in
-                                                      ``dv/macros`` do not corrupt the array on an unknown write
-                                                      enable or address, and return the old word for a read and
-                                                      a write to one row on one edge, a case the Liberty leaves
-                                                      undefined. A design fault of either kind would not be seen
-                                                      in simulation.
-   15   Register read against a write is checked      The testbench's ``rw`` command accepts either value for a
-        loosely                                       read taken after the write's data and before B, although
-                                                      the interface specification, section 7.6, gives the
-                                                      written value there. The register unit testbench checks
-                                                      the exact edge.
-   16   Setup flop count                              The carried fields of the setup now sit in circular
+   12   Strict macro models run in five cases         The register-file models in ``dv/macros`` give X for an
+                                                      unknown enable, address or clock and for a row read and
+                                                      written on one edge only when ``AO_MACRO_STRICT`` is
+                                                      defined, which five suite cases do (both RAM latencies,
+                                                      the sens build and two cases with 85% stream stalls). The
+                                                      other macro cases keep the lenient models, which return
+                                                      the old row.
+   13   Register unit bench accepts two values        The testbench's ``rw`` command expects the exact outcome
+                                                      of section 7.6 of the interface specification, but the
+                                                      register unit testbench still accepts either value for a
+                                                      read taken one to write-latency edges after the write.
+   14   Setup flop count                              The carried fields of the setup now sit in circular
                                                       buffers (5,847 flops against 9,215 for the delay lines),
                                                       but the multiplies cut into pieces added pipeline flops,
                                                       so the setup holds 19,653 flops against 20,152 before.
-   17   Throughput runs outside CI                    ``make throughput`` takes about 15 minutes on 8 cores
+   15   Throughput runs outside CI                    ``make throughput`` takes about 15 minutes on 8 cores
                                                       (case writing, a full-size build and the run), so CI does
                                                       not run it. ``make throughput-pnr`` takes about 3.
    ==== ============================================= ==========================================================
