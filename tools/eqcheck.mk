@@ -11,10 +11,13 @@ EQ_MACRO    := /opt/orfs/flow/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 EQ_JOB      := $(CURDIR)/tools/eqcheck_job.yaml
 
 # Wall budget of one proof in seconds. A proof that runs out ends as exit 2.
-EQ_BUDGET   ?= 1800
+# The setup's length unit has taken from 453 s to 1,270 s on a loaded machine.
+EQ_BUDGET   ?= 3600
 
-# Modules replaced by their own units, the rest of each checked with them boxed
-EQ_SPLIT    ?= ao_setup,ao_lane
+# Modules replaced by their own units, the rest of each checked with them boxed.
+# The whole setup found no answer within 1,800 s, while the whole lane took
+# about a minute.
+EQ_SPLIT    ?= ao_setup
 
 # Comma-separated units to run instead of all of them
 EQ_ONLY     ?=
