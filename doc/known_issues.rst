@@ -19,10 +19,18 @@ known issue and does not fail ``make test``.
    ==== ============================================= ==========================================================
    No.  Issue                                         Reason and state
    ==== ============================================= ==========================================================
-   1    Equivalence not proved                        ``make eqcheck`` on the flat pnr-size netlist ended
-                                                      undecided twice (the reset synchronizer flop found no
-                                                      partner in the reference), which counts as a failure.
-                                                      Proofs unit by unit have not been run.
+   1    Equivalence of the flat netlist not proved    ``make eqcheck`` proves all 35 units of the recon build at
+                                                      the pnr size, each synthesized alone with the project's
+                                                      script, and the top's glue with every unit boxed (27
+                                                      minutes on two threads). The flat netlist that layout
+                                                      takes and the routed netlist are optimized across unit
+                                                      boundaries and are not covered by these proofs. The single
+                                                      proof of the flat top (``make eqcheck-flat``) ended
+                                                      undecided twice on older RTL (the reset synchronizer flop
+                                                      found no partner in the reference), which counts as a
+                                                      failure, and has not been rerun. The whole setup as one
+                                                      unit found no answer within 1,800 s, so it is proved as
+                                                      its own units and its glue.
    2    Gate level runs one case without timing       ``make gls`` passed ``top_smoke_4lane`` on the routed
                                                       netlist of ``make pnr`` from unknown values (7,025
                                                       checks). It is the only case run at gate level, and it
