@@ -33,7 +33,8 @@ module ao_regs_checker #(
     input wire [           STICKY_W-1:0] irq_enable,
     input wire                           irq,
     input wire                           cnt_clear_now,
-    input wire [CNT_COUNT*COUNTER_W-1:0] cnt_value
+    input wire [CNT_COUNT*COUNTER_W-1:0] cnt_value,
+    input wire                           floor_nonzero
 );
 
   wire aw_take = s_axil_awvalid & s_axil_awready;
@@ -159,6 +160,10 @@ module ao_regs_checker #(
       irq_enable
   )));
 
+  // A write of zero stores one, which the ratio floor relies on
+  a_floor_nonzero :
+  assert property (@(posedge clk) disable iff (after_reset) floor_nonzero);
+
   genvar counter;
   generate
     for (counter = 0; counter < CNT_COUNT; counter = counter + 1) begin : g_counter
@@ -208,5 +213,6 @@ bind ao_regs ao_regs_checker #(
     .irq_enable    (reg_irq_enable),
     .irq           (irq),
     .cnt_clear_now (reg_cnt_clear_now),
-    .cnt_value     (reg_cnt_value)
+    .cnt_value     (reg_cnt_value),
+    .floor_nonzero (|reg_floor)
 );

@@ -22,6 +22,7 @@ module ao_rmw_checker #(
     input logic                     rmw_valid_wb,
     input logic [      BANK_AW-1:0] rmw_addr_wb,
     input logic [        ACC_W-1:0] rmw_data_wb,
+    input logic [        ACC_W-1:0] rmw_other_wb,
     input logic                     rmw_sat_pulse,
     input logic                     rmw_inc_pulse,
     input logic                     rmw_idle
@@ -105,6 +106,13 @@ module ao_rmw_checker #(
       shadow[rmw_addr_wb] <= rmw_data_wb;
     end
   end
+
+  // A write-back writes its whole row, so the other word of the row must be
+  // written as it last was.
+  a_neighbour_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !dir_sel && rmw_valid_wb && known[rmw_addr_wb^1] == ACC_MAX
+      |-> rmw_other_wb == shadow[rmw_addr_wb^1]);
 
   a_sum_exact :
   assert property (@(posedge clk) disable iff (!rst_n) data_ok);
@@ -193,6 +201,7 @@ bind ao_rmw ao_rmw_checker #(
     .rmw_valid_wb    (rmw_valid_wb),
     .rmw_addr_wb     (rmw_addr_wb),
     .rmw_data_wb     (rmw_data_wb),
+    .rmw_other_wb    (rmw_other_wb),
     .rmw_sat_pulse   (rmw_sat_pulse),
     .rmw_inc_pulse   (rmw_inc_pulse),
     .rmw_idle        (rmw_idle)
