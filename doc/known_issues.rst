@@ -91,16 +91,19 @@ known issue and does not fail ``make test``.
                                                       followed by hand.
    10   Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
                                                       read past its depth) are waived, because the faulted value
-                                                      is never read. M76 (ring table rewritten with the value it
-                                                      holds), M116 (TOF window half-width one LSB high) and M126
-                                                      (exponent of a zero normalize result, read only for a
-                                                      FLOOR of zero, which the register limits forbid) survive
-                                                      and are listed open. Each needs a proof across units or a
-                                                      case built from the model's window arithmetic.
-                                                      ``ao_setup_recip`` has two mutants, because it has only
-                                                      two distinct lines that a fault can be drawn on.
+                                                      is never read. M126 (exponent of a zero normalize result
+                                                      set to all ones) survives every test and is listed open.
+                                                      Its one known reader is the ratio floor at FLOOR = 0,
+                                                      which the register block never holds (formal task
+                                                      ``fnorm_zero floor`` and the register checker), but no
+                                                      proof shows that the ratio unit, the setup and the sens
+                                                      build ignore the exponent of every zero result: the ratio
+                                                      task of that proof ended undecided and is left out of
+                                                      ``make formal``. ``ao_setup_recip`` has two mutants,
+                                                      because it has only two distinct lines that a fault can be
+                                                      drawn on.
    11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
-                                                      of 116) to keep CI short. ``make mutants-all`` runs the
+                                                      of 119) to keep CI short. ``make mutants-all`` runs the
                                                       whole table. Every row has been run, in batches, after the
                                                       last RTL change to its unit, but the whole table has not
                                                       been run in one go.
