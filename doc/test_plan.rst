@@ -42,110 +42,112 @@ ready stalls on the outputs, unless the table says otherwise.
 
 .. table:: Suite
 
-   ========================== ===========================================================
-   Test                       Stimulus and checks
-   ========================== ===========================================================
-   top_smoke_1lane            one subset through a single lane, image and counters
-   top_smoke_4lane            one subset over four lanes, marker behind a continuous
-                              stream with every lane busy
-   top_smoke_4lane_lat2       top_smoke_4lane events at a bank read latency of 2
-   top_shuffle_4lane          one event set in two orders over a hot region, equal
-                              accumulator, image and counters
-   top_saturate               hot region that saturates the accumulator, in two orders,
-                              ACC_SATURATED and UPDATE_SATURATIONS
-   top_scale_clamp            the top_saturate hot region at ACC_FRAC = 63, where the
-                              scale is clamped to its largest mantissa
-   top_corners                LORs at 45 degrees on each axis pair, tangent to or missing
-                              the FOV, TOF centers outside the FOV
-   top_steep                  LORs on every entry of the length table for each dominant
-                              axis
-   top_rejects                every reject class at 5 %, sequence gap, stale run with
-                              resync, time mark, RESYNC command
-   top_rejects_robust         faulted stream against its clean copy, image bit-identical
-                              and every counter equal to the number injected
-   top_markers                two subsets, empty and gated subsets, back-to-back markers,
-                              wrong subset index, register and burst errors in IDLE and
-                              RUN, recovery
-   top_framing                early tlast, missing tlast, flush, correct frame, pass-through
-                              sweep with early tlast
-   top_reset_midstream        reset with work in flight, reset values, banks keep their
-                              contents, fresh configuration and a full subset
-   top_control_modes          RUN and CLEAR_ACC against open bursts, bursts and idle
-                              writes in CLEAR, DRAIN and SWEEP, RUN cleared in DRAIN and
-                              in SWEEP, RUN and CLEAR_ACC in one write
-   top_control_edges          limited register values, register and host accesses right
-                              after reset, a CRC failure as the first word after reset
-                              and after RESYNC, FLUSH and RUN in one write before any
-                              tlast, reset in CLEAR, no stream gaps
-   top_dirty_flag             zero accumulator bytes, events with mult zero and LORs with
-                              no used corner, pass-through, ACC_DIRTY set and cleared
-   top_ratio_burst            groups of four LORs whose step counts fall so that all
-                              four lanes ask the ratio unit in one cycle, no stream gaps
-   top_resets                 reset in RUN, DRAIN and SWEEP and with a host write burst
-                              open, first access after each reset
-   top_sens                   sens build, random LORs and the inverse sweep
-   top_sens_limits            sens build, mult zero and a scale above the largest
-                              mantissa
-   top_smoke_4lane_xinit      top_smoke_4lane from a random start state, seed 3
-   top_markers_xinit          top_markers from a random start state, seed 4
-   unit_arbiter_pnr_it2       arbiter at 4 lanes and 16 banks, two iterations, random
-                              pushes, matching and wait bound
-   unit_arbiter_pnr_it1       the same with one iteration
-   unit_arbiter_formal_it2    arbiter at 2 lanes and 4 banks, two iterations
-   unit_arbiter_formal_it1    the same with one iteration
-   unit_rmw_lat1              read-modify-write, RAM latency 1, same-word bursts at every
-                              distance, saturation, direct port, reset
-   unit_rmw_lat2              the same with RAM latency 2
-   unit_arbiter_one_lane      arbiter with one lane, where the accept pointer alone
-                              decides the order
-   unit_regs_control_s1       registers with the control unit: counter event against
-                              COUNTER_CLEAR, sticky set against W1C, RUN against the
-                              hardware clear, CLEAR_ACC and FLUSH written as the last is
-                              taken, read with write, saturation by deposit, random
-                              traffic, reset in traffic and in a sweep, first access
-                              after reset
-   unit_regs_control_s2       the same with random seed 2
-   top_update_saturate        update products that saturate, with their counter
-   top_counter_saturate       counters set just below 2^32 - 1 by the testbench and
-                              counted over the top by events, CRC faults and time marks,
-                              COUNTER_CLEAR and counting again
-   top_long_random            20,000 events over three or four subsets, every reject class
-                              at a random 1 to 5 %, sequence gaps, stale runs that
-                              resynchronize, RESYNC commands, time marks and random gate
-                              tags, stream gaps and image stalls redrawn for every part,
-                              accumulator read back at every RUN clear and image after
-                              every sweep, every counter, STICKY and irq compared
-   top_macros_lat1            top_smoke_4lane with the macro RAM wrapper and macro models
-   top_macros_lat2            top_smoke_4lane_lat2 with the macro RAM wrapper
-   top_sens_macros            top_sens with the macro RAM wrapper
-   top_host_traffic           image and accumulator loads beside readbacks, write and read
-                              bursts over the same beats, AXI4-Lite writes beside reads
-                              with the old or new value checked by the read's edge,
-                              bursts and idle writes refused in RUN, burst order
-   top_reset_first            a transfer on every port in the first cycle after a reset
-                              and after a background reset, no ready before it
-   top_macros_strict_lat1     top_macros_lat1 with the strict macro models, which turn
-                              unknown enables and addresses and a row read and written on
-                              one edge into X (listed as a known issue)
-   top_macros_strict_lat2     top_macros_lat2 with the strict macro models (listed as a
-                              known issue)
-   top_sens_macros_strict     top_sens_macros with the strict macro models (listed as a
-                              known issue)
-   top_window_edges           events whose step range is empty because a TOF window edge
-                              lies one LSB beyond the FOV range, on both edges and in both
-                              orientations, with TOF_WINDOW chosen so that the window
-                              product lies within 511 of a carry, EMPTY_RANGE and
-                              RATIO_CLAMPS
-   top_table_order            tables loaded ring table first, the TOF table loaded again
-                              between runs, part of the in-ring table loaded again, table
-                              writes refused in RUN
-   top_zero_ratio             zero image, so that every forward sum is zero, and uniform
-                              image, with mult and add zero, below and above FLOOR
-   top_zero_direction         crystals moved onto shared points, so that LORs run along z
-                              and endpoints coincide, with and without TOF
-   top_sens_scale_zero        sens build with SENS_SCALE = 0, mult zero and a scale
-                              above the largest mantissa
-   ========================== ===========================================================
+   ============================== ===========================================================
+   Test                           Stimulus and checks
+   ============================== ===========================================================
+   top_smoke_1lane                one subset through a single lane, image and counters
+   top_smoke_4lane                one subset over four lanes, marker behind a continuous
+                                  stream with every lane busy
+   top_smoke_4lane_lat2           top_smoke_4lane events at a bank read latency of 2
+   top_shuffle_4lane              one event set in two orders over a hot region, equal
+                                  accumulator, image and counters
+   top_saturate                   hot region that saturates the accumulator, in two orders,
+                                  ACC_SATURATED and UPDATE_SATURATIONS
+   top_scale_clamp                the top_saturate hot region at ACC_FRAC = 63, where the
+                                  scale is clamped to its largest mantissa
+   top_corners                    LORs at 45 degrees on each axis pair, tangent to or missing
+                                  the FOV, TOF centers outside the FOV
+   top_steep                      LORs on every entry of the length table for each dominant
+                                  axis
+   top_rejects                    every reject class at 5 %, sequence gap, stale run with
+                                  resync, time mark, RESYNC command
+   top_rejects_robust             faulted stream against its clean copy, image bit-identical
+                                  and every counter equal to the number injected
+   top_markers                    two subsets, empty and gated subsets, back-to-back markers,
+                                  wrong subset index, register and burst errors in IDLE and
+                                  RUN, recovery
+   top_framing                    early tlast, missing tlast, flush, correct frame, pass-through
+                                  sweep with early tlast
+   top_reset_midstream            reset with work in flight, reset values, banks keep their
+                                  contents, fresh configuration and a full subset
+   top_control_modes              RUN and CLEAR_ACC against open bursts, bursts and idle
+                                  writes in CLEAR, DRAIN and SWEEP, RUN cleared in DRAIN and
+                                  in SWEEP, RUN and CLEAR_ACC in one write
+   top_control_edges              limited register values, register and host accesses right
+                                  after reset, a CRC failure as the first word after reset
+                                  and after RESYNC, FLUSH and RUN in one write before any
+                                  tlast, reset in CLEAR, no stream gaps
+   top_dirty_flag                 zero accumulator bytes, events with mult zero and LORs with
+                                  no used corner, pass-through, ACC_DIRTY set and cleared
+   top_ratio_burst                groups of four LORs whose step counts fall so that all
+                                  four lanes ask the ratio unit in one cycle, no stream gaps
+   top_resets                     reset in RUN, DRAIN and SWEEP and with a host write burst
+                                  open, first access after each reset
+   top_sens                       sens build, random LORs and the inverse sweep
+   top_sens_limits                sens build, mult zero and a scale above the largest
+                                  mantissa
+   top_smoke_4lane_xinit          top_smoke_4lane from a random start state, seed 3
+   top_markers_xinit              top_markers from a random start state, seed 4
+   unit_arbiter_pnr_it2           arbiter at 4 lanes and 16 banks, two iterations, random
+                                  pushes, matching and wait bound
+   unit_arbiter_pnr_it1           the same with one iteration
+   unit_arbiter_formal_it2        arbiter at 2 lanes and 4 banks, two iterations
+   unit_arbiter_formal_it1        the same with one iteration
+   unit_rmw_lat1                  read-modify-write, RAM latency 1, same-word bursts at every
+                                  distance, saturation, direct port, reset
+   unit_rmw_lat2                  the same with RAM latency 2
+   unit_arbiter_one_lane          arbiter with one lane, where the accept pointer alone
+                                  decides the order
+   unit_regs_control_s1           registers with the control unit: counter event against
+                                  COUNTER_CLEAR, sticky set against W1C, RUN against the
+                                  hardware clear, CLEAR_ACC and FLUSH written as the last is
+                                  taken, read with write, saturation by deposit, random
+                                  traffic, reset in traffic and in a sweep, first access
+                                  after reset
+   unit_regs_control_s2           the same with random seed 2
+   top_update_saturate            update products that saturate, with their counter
+   top_counter_saturate           counters set just below 2^32 - 1 by the testbench and
+                                  counted over the top by events, CRC faults and time marks,
+                                  COUNTER_CLEAR and counting again
+   top_long_random                20,000 events over three or four subsets, every reject class
+                                  at a random 1 to 5 %, sequence gaps, stale runs that
+                                  resynchronize, RESYNC commands, time marks and random gate
+                                  tags, stream gaps and image stalls redrawn for every part,
+                                  accumulator read back at every RUN clear and image after
+                                  every sweep, every counter, STICKY and irq compared
+   top_macros_lat1                top_smoke_4lane with the macro RAM wrapper and macro models
+   top_macros_lat2                top_smoke_4lane_lat2 with the macro RAM wrapper
+   top_sens_macros                top_sens with the macro RAM wrapper
+   top_host_traffic               image and accumulator loads beside readbacks, write and read
+                                  bursts over the same beats, AXI4-Lite writes beside reads
+                                  with the old or new value checked by the read's edge,
+                                  bursts and idle writes refused in RUN, burst order
+   top_reset_first                a transfer on every port in the first cycle after a reset
+                                  and after a background reset, no ready before it
+   top_macros_strict_lat1         top_macros_lat1 with the strict macro models, which turn
+                                  unknown enables and addresses and a row read and written on
+                                  one edge into X
+   top_macros_strict_lat2         top_macros_lat2 with the strict macro models
+   top_sens_macros_strict         top_sens_macros with the strict macro models
+   top_macros_strict_stall_lat1   top_macros_strict_lat1 with 85% stalls on the streams, so
+                                  that the sweep's reads wait on its output buffer and meet
+                                  its image writes
+   top_macros_strict_stall_lat2   the same at RAM latency 2
+   top_window_edges               events whose step range is empty because a TOF window edge
+                                  lies one LSB beyond the FOV range, on both edges and in both
+                                  orientations, with TOF_WINDOW chosen so that the window
+                                  product lies within 511 of a carry, EMPTY_RANGE and
+                                  RATIO_CLAMPS
+   top_table_order                tables loaded ring table first, the TOF table loaded again
+                                  between runs, part of the in-ring table loaded again, table
+                                  writes refused in RUN
+   top_zero_ratio                 zero image, so that every forward sum is zero, and uniform
+                                  image, with mult and add zero, below and above FLOOR
+   top_zero_direction             crystals moved onto shared points, so that LORs run along z
+                                  and endpoints coincide, with and without TOF
+   top_sens_scale_zero            sens build with SENS_SCALE = 0, mult zero and a scale
+                                  above the largest mantissa
+   ============================== ===========================================================
 
 ``make regress SEEDS=N`` runs ``top_long_random`` on N further seeds, from
 101 unless SEED_FIRST is given. The model writes each case on its seed and
@@ -237,7 +239,7 @@ Anchoveta-OSEM Interface Specification.
                                          top_sens_macros,
                                          top_sens_scale_zero
    RAM wrapper with macros        (2)    top_macros_*, top_sens_macros,
-                                         top_sens_macros_strict
+                                         top_sens_macros_strict         cg_rmw.cp_neighbour_add
    matching and wait bound        (1)    unit_arbiter_*                 cg_lanes.cp_*_grants
    ============================== ====== ============================== ===========================
 
