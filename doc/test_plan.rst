@@ -411,7 +411,7 @@ of section 2 as committed at ``9a6e6cd``. Every test passed.
    ``ao_lane_fsum.v``        68 / 68      100.0    18 / 18      100.0
    ``ao_lane_inc.v``         64 / 64      100.0    10 / 10      100.0
    ``ao_lane_issue.v``       23 / 23      100.0    6 / 6        100.0
-   ``ao_lane_scale.v``       20 / 20      100.0    4 / 4        100.0
+   ``ao_lane_scale.v``       23 / 23      100.0    6 / 6        100.0
    ``ao_length_rom.v``       322 / 322    100.0    0 / 0        100.0
    ``ao_ram_1r1w.v``         5 / 5        100.0    8 / 8        100.0
    ``ao_ratio.v``            69 / 69      100.0    32 / 32      100.0
@@ -421,7 +421,7 @@ of section 2 as committed at ``9a6e6cd``. Every test passed.
    ``ao_regs.v``             126 / 126    100.0    104 / 104    100.0
    ``ao_reset_sync.v``       1 / 1        100.0    2 / 2        100.0
    ``ao_return.v``           22 / 22      100.0    4 / 4        100.0
-   ``ao_rmw.v``              28 / 28      100.0    12 / 12      100.0
+   ``ao_rmw.v``              34 / 34      100.0    38 / 38      100.0
    ``ao_screen.v``           49 / 49      100.0    38 / 38      100.0
    ``ao_sens.v``             4 / 4        100.0    12 / 12      100.0
    ``ao_setup.v``            56 / 56      100.0    30 / 30      100.0
@@ -435,11 +435,11 @@ of section 2 as committed at ``9a6e6cd``. Every test passed.
    ``ao_setup_record.v``     28 / 28      100.0    8 / 8        100.0
    ``ao_setup_window.v``     35 / 35      100.0    8 / 8        100.0
    ``ao_stepper.v``          153 / 153    100.0    20 / 20      100.0
-   ``ao_sweep.v``            45 / 45      100.0    42 / 42      100.0
+   ``ao_sweep.v``            48 / 48      100.0    46 / 46      100.0
    ``ao_sweep_sens.v``       19 / 19      100.0    0 / 0        100.0
    ``ao_sweep_update.v``     33 / 33      100.0    6 / 6        100.0
    ``ao_tof_table.v``        7 / 7        100.0    4 / 4        100.0
-   total                     1720 / 1720  100.0    626 / 626    100.0
+   total                     1732 / 1732  100.0    658 / 658    100.0
    ========================= ============ ======== ============ ========
 
 Both totals are above the 90 % limit, and no line or branch outside the
@@ -457,16 +457,17 @@ it has no point to count. The cover bins hit are given below by group.
    cg_sticky     7        7
    cg_lanes      44       44
    cg_ports      21       21
-   cg_rmw        8        8
-   total         131      131
+   cg_rmw        9        9
+   total         132      132
    ============= ======== ========
 
 No bin was missed and none is excluded.
 
-The run built 16 configurations (7 of the top-level testbench, 9 of the unit
-testbenches) and ran 39 tests. It took 25 min 31 s of wall-clock time and
-38 min of processor time on the 8-core machine, which other jobs loaded
-heavily during the run. The longest run was ``top_long_random`` at 641 s.
+The run in ``bash .ci/run`` on a clean clone built 19 configurations (10 of
+the top-level testbench, 9 of the unit testbenches) and ran 49 tests, on the
+8-core machine with other jobs running. The whole CI run, of which coverage
+is the last step, took 25 min 28 s. The longest test was ``top_long_random``
+at 194 s.
 
 7 Not Yet Tested
 ================
