@@ -82,6 +82,10 @@ The figures of the data path are listed below.
                          exact
    ===================== ========================= ========================= ==================== =======
 
+The full-size throughput figure comes from the last documented run, which
+came before the accumulator banks moved to whole-row writes. The pnr-size
+figure was measured again on the release RTL and did not change.
+
 The per-event target holds only while FLOOR follows the rule of the
 Anchoveta-OSEM Interface Specification, section 6.8, and the Known Issues
 carry the cases outside it. The accuracy figures are the worst of the cases
@@ -256,7 +260,8 @@ threads on a shared eight-core machine, unless the row says otherwise.
    synth            recon build at the full size                 +51 ps            4 min 20 s, 4.1 GB
    regress SEEDS=1  top_long_random on seed 101                  passed            1 min 29 s
    throughput       throughput at the full size, 100,000 events  passed, 10.931    about 15 min on eight cores, last
-                                                                                   documented run
+                                                                                   documented run, before the
+                                                                                   accumulator row writes
    mutants-all      every row of the mutation table              not run in one    about 12 min on eight cores
                                                                  go                (estimate)
    pnr              recon build at the pnr size through layout   not yet measured  22 min to the end of global

@@ -68,10 +68,10 @@ make lint elab test formal mutants coverage
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis finds no latch, loop, undriven or multiply driven net, and
 `make test` runs the model's own tests, the unit testbenches and the
-top-level cases of `dv/tests/suite.txt` with their accuracy checks. `make formal` runs
-the SymbiYosys tasks of `dv/formal`, `make mutants` the CI share of the
-mutation table of `dv/mutants` (the first two rows of every unit) and
-`make coverage` the Verilator coverage runs against the test plan.
+top-level cases of `dv/tests/suite.txt` with their accuracy checks.
+`make formal` runs the SymbiYosys tasks of `dv/formal`, `make mutants` the
+CI share of the mutation table of `dv/mutants` (the first two rows of every
+unit) and `make coverage` the Verilator coverage runs against the test plan.
 
 The targets below run outside CI. The run times marked as measured were
 taken on a fresh clone with at most two threads on a shared eight-core
