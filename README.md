@@ -111,9 +111,9 @@ routed netlist exists.
 | Routed netlist equal to the RTL | proved | not yet measured | `make eqcheck` |
 | `top_smoke_4lane` on the routed netlist from unknown values | passes | not yet measured | `make gls` |
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
-| Test plan cover points | all | 131 of 131 | `make coverage` |
+| Test plan cover points | all | 132 of 132 | `make coverage` |
 | Mutants killed or proved equivalent | every row, at most two waived | 105 killed, 6 equivalent, 2 waived, 3 open of 116 | `make mutants-all` (run in batches) |
-| Proofs at the formal size | all | 29 of 29 tasks pass in the last full run | `make formal` |
+| Proofs at the formal size | all | 31 of 31 tasks pass | `make formal` |
 
 After global routing the pnr-size layout had +303 ps of setup slack at WC
 and +8 ps of hold slack at BC, and the gate-level case passed on the
