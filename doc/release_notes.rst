@@ -121,7 +121,7 @@ The figures of the verification runs are listed below.
                          proved, at most two       open
                          waived
    Proofs                every task passes at the  31 of 31 tasks, the two   make formal          met
-                         formal size, each with    last full run
+                         formal size, each with    FLOOR tasks timed alone
                          its depth
    Resets                reset in mid-traffic and  top_resets,               make test            met
                          a transfer on every port  top_reset_midstream and
