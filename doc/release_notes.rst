@@ -48,10 +48,9 @@ of which 96 and 9,216 are bank macros.
 
 Every target of the requirements is listed below with its measured figure
 and the make target that measured it. Each figure comes from the last run of
-its target, and the text below a table says where that run came before the
-release RTL. Rows marked "not yet measured" belong to runs that had not ended
-when these notes were written, and each is also carried in the Known Issues.
-The full suite (``make test``) was not run again for these notes.
+its target on the release RTL, and the text below a table says where a run
+came before it. The full suite ran as part of CI on a fresh clone of the
+release RTL.
 
 2.1 Performance and accuracy
 ----------------------------
@@ -115,9 +114,9 @@ The figures of the verification runs are listed below.
                          exclusions
    Cover points          every point of the test   132 of 132                make coverage        met
                          plan
-   Mutants               30 one-line faults or     116 rows, 58 control,     make mutants-all     missed
-                         more, half control, every 105 killed, 6 proved      (in batches)
-                         survivor killed or        equivalent, 2 waived, 3
+   Mutants               30 one-line faults or     119 rows, 61 control,     make mutants-all     missed
+                         more, half control, every 110 killed, 6 proved      (in batches)
+                         survivor killed or        equivalent, 2 waived, 1
                          proved, at most two       open
                          waived
    Proofs                every task passes at the  31 of 31 tasks, the two   make formal          met
@@ -133,8 +132,8 @@ The figures of the verification runs are listed below.
 
 The coverage figures come from the CI run on a fresh clone of the release
 RTL (Anchoveta-OSEM Test Plan, section 6.2). The mutant table
-misses its target by three open survivors (M76, M116 and M126), while the CI
-share of 64 rows passes, because the open rows are listed.
+misses its target by one open survivor (M126), while the CI share of 64 rows
+passes, because the open row is listed.
 
 The proofs cover the four properties of the requirements, each as listed
 below with its tasks, engine and depth.
@@ -185,27 +184,30 @@ clock tree and port buffers.
                                                    82 macros
    Matching loop         two iterations within a   +516 ps (full size),      make synth           met
                          cycle at 384 MHz          +655 ps (pnr size)        make synth-pnr
-   Routing               every net routed          not yet measured          make pnr             open
-   Router DRC            no violation              not yet measured          make pnr             open
-   Routed setup, WC      no negative slack at 384  not yet measured          make pnr             open
+   Routing               every net routed          every net routed, 0       make pnr             met
+                                                   antenna violations
+   Router DRC            no violation              0 after detailed route    make pnr             met
+   Routed setup, WC      no negative slack at 384  +288.4 ps worst, TNS 0    make pnr             met
                          MHz
-   Routed hold, BC       no negative slack         not yet measured          make pnr             open
-   Routed equivalence    routed netlist proved     not yet measured          make eqcheck         open
-                         equal to the RTL
-   Routed gate level     top_smoke_4lane passes    not yet measured          make gls             open
+   Routed hold, BC       no negative slack         +14.7 ps worst            make pnr             met
+   Routed equivalence    routed netlist proved     35 of 35 units proved,    make eqcheck         missed
+                         equal to the RTL          each synthesized alone;
+                                                   flat and routed netlists
+                                                   not proved
+   Routed gate level     top_smoke_4lane passes    passed, 7,025 checks      make gls             met
                          from unknown values, and
                          every control output is
                          known after reset
    ===================== ========================= ========================= ==================== =======
 
-After global routing, the pnr-size layout had +303 ps of setup slack and
-+8 ps of hold slack, with no violation. The gate-level case passed all 7,025
-checks on the synthesized netlist. Both runs came before the last change to
-the sweep, and the routed rows above stay open until ``make pnr``, ``make
-eqcheck`` and ``make gls`` have run on the release RTL. The sens build has
+The layout is of the recon build at the pnr size on the release RTL: a
+core of 211,500 um\ :sup:`2` at 57.3% utilization with 640,146 standard cells
+and 109 macros (Synthesis and Timing, section 5). The gate-level case ran on
+that routed netlist. Each unit proof of ``make eqcheck`` covers its unit
+synthesized alone, so the flat netlist that layout takes is not proved, and
+the proof of the flat top ended undecided on older RTL. The sens build has
 not been through layout. The synthesis figures were measured on a fresh
-clone of the release RTL, after the accumulator banks moved to whole-row
-writes.
+clone of the release RTL.
 
 3 Continuous Integration
 ========================
@@ -261,14 +263,15 @@ threads on a shared eight-core machine, unless the row says otherwise.
                                                                                    accumulator row writes
    mutants-all      every row of the mutation table              not run in one    about 12 min on eight cores
                                                                  go                (estimate)
-   pnr              recon build at the pnr size through layout   not yet measured  22 min to the end of global
-                                                                                   route on six threads
-   eqcheck          pnr-size netlist against the RTL             not yet measured  48 min to no answer, on the RTL
-                                                                                   before the re-pipelining
-   gls              top_smoke_4lane on the routed netlist        not yet measured  about 3 min on the synthesized
-                                                                                   netlist
+   pnr              recon build at the pnr size through layout   met, +288.4 ps    30 min on six threads
+                                                                 WC, +14.7 ps BC,
+                                                                 0 DRC
+   eqcheck          every unit of the pnr size against its RTL   35 of 35 proved   27 min on two threads
+   gls              top_smoke_4lane on the routed netlist        passed            2.3 min
    ================ ============================================ ================= ===================================
 
+The layout, equivalence and gate-level runs were made in a working copy,
+from an exported copy of the release RTL, with the thread counts given.
 ``make gls`` needs the routed netlist of ``make pnr`` and stops at once
 without it, and ``GLS_NETLIST`` names another netlist.
 
@@ -279,7 +282,7 @@ The Known Issues document lists every open issue, missed target and feature
 not yet built, each with its reason, and it is part of this release. The
 main ones are listed below.
 
-* The routed layout, its equivalence proof and the gate-level run of the
-  routed netlist are not yet measured.
-* Three survivors of the mutation table are open.
+* Equivalence is proved unit by unit, not for the flat netlist that layout
+  takes.
+* One survivor of the mutation table (M126) is open.
 * The per-event accuracy target holds under the FLOOR rule only.

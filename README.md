@@ -85,9 +85,9 @@ machine.
 | `make synth` | recon build at full size | 4.3 min and 4.1 GB, measured |
 | `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1.5 min a seed, measured |
 | `make mutants-all` | every row of the mutation table | about 12 min on eight cores (estimate) |
-| `make pnr` | recon build at the pnr size through layout | 22 min to the end of global route on six threads, detailed route not yet finished |
-| `make eqcheck` | pnr-size netlist against the RTL | ended undecided after 48 min |
-| `make gls` | `top_smoke_4lane` on the routed netlist from unknown values | about 3 min on the synthesized netlist |
+| `make pnr` | recon build at the pnr size through layout | 30 min on six threads |
+| `make eqcheck` | every unit of the pnr size, synthesized alone, against its RTL | 27 min on two threads |
+| `make gls` | `top_smoke_4lane` on the routed netlist from unknown values | 2.3 min |
 
 `make gls` takes another netlist by `GLS_NETLIST`, and stops at once when no
 routed netlist exists.
@@ -105,19 +105,18 @@ routed netlist exists.
 | Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +17 ps slack, 368,634 cells, 82 macros | `make synth-sens-pnr` |
 | Synthesis at full size, layout estimate | 384 MHz | +51 ps slack, 918,520 cells, 9,229 macros | `make synth` |
 | Matching loop at two iterations | 384 MHz | +655 ps slack at the pnr size, +516 ps at full size | `make synth-pnr`, `make synth` |
-| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | not yet measured | `make pnr` |
-| Routed hold slack at BC, pnr size | no negative slack | not yet measured | `make pnr` |
-| Router DRC violations, every net routed | none | not yet measured | `make pnr` |
-| Routed netlist equal to the RTL | proved | not yet measured | `make eqcheck` |
-| `top_smoke_4lane` on the routed netlist from unknown values | passes | not yet measured | `make gls` |
+| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | +288.4 ps, TNS 0 | `make pnr` |
+| Routed hold slack at BC, pnr size | no negative slack | +14.7 ps | `make pnr` |
+| Router DRC violations, every net routed | none | 0, and 0 antenna violations | `make pnr` |
+| Routed netlist equal to the RTL | proved | 35 of 35 units proved, each synthesized alone; the flat netlist is not proved | `make eqcheck` |
+| `top_smoke_4lane` on the routed netlist from unknown values | passes | passed, 7,025 checks | `make gls` |
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
 | Test plan cover points | all | 132 of 132 | `make coverage` |
-| Mutants killed or proved equivalent | every row, at most two waived | 105 killed, 6 equivalent, 2 waived, 3 open of 116 | `make mutants-all` (run in batches) |
+| Mutants killed or proved equivalent | every row, at most two waived | 110 killed, 6 equivalent, 2 waived, 1 open of 119 | `make mutants-all` (run in batches) |
 | Proofs at the formal size | all | 31 of 31 tasks pass | `make formal` |
 
-After global routing the pnr-size layout had +303 ps of setup slack at WC
-and +8 ps of hold slack at BC, and the gate-level case passed on the
-synthesized netlist. The Release 1.0 Notes give the source of every figure,
+The layout of the pnr size has a 470 x 470 um die, 57.3% utilization,
+640,146 standard cells and 109 register-file macros. The Release 1.0 Notes give the source of every figure,
 the Synthesis and Timing notes in `syn/` the counts, per-unit paths and
 layout state, and the notes in `dv/formal`, `dv/mutants` and `dv/perf` the
 proofs, the mutation results and the throughput breakdown.
@@ -125,13 +124,14 @@ proofs, the mutation results and the throughput breakdown.
 ## Known issues
 
 The Known Issues document in `doc/` lists every open issue, missed target
-and unbuilt feature with its reason. The main ones are the detailed route of
-the pnr-size layout, which has not yet run to its end, the undecided
-equivalence proof, the three open mutants, and the per-event precision
-target, which holds under the FLOOR rule of the specification only.
+and unbuilt feature with its reason. The main ones are the equivalence
+proof, which covers every unit synthesized alone but not the flat netlist
+that layout takes, the open mutant M126, the sens build, which has not been
+through layout, and the per-event precision target, which holds under the
+FLOOR rule of the specification only.
 
 ## Tools
 
 The tools behind each make target, with their versions and the steps they
-run, are listed in `tools/README.rst`, and every command of the in-house
-tools is kept in `tools/`.
+run, are listed in `tools/README.rst`, and every command of those tools is
+kept in `tools/`.
