@@ -113,7 +113,10 @@ eqcheck-unit:
 # Kept for reference; at the pnr size it ends without an answer.
 EQ_FLAT_DIR  = $(EQ_DIR)/flat
 
-eqcheck-flat: eqcheck-flat-synth eqcheck-flat-ref eqcheck-flat-run
+eqcheck-flat:
+	$(MAKE) --no-print-directory eqcheck-flat-synth
+	$(MAKE) --no-print-directory eqcheck-flat-ref
+	$(MAKE) --no-print-directory eqcheck-flat-run
 
 # The stages leave the netlist unchanged, so it is the one that layout takes.
 eqcheck-flat-synth:

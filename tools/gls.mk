@@ -18,7 +18,7 @@ GLS_MODELS   := $(wildcard $(GLS_CELLS)/asap7sc7p5t_*_RVT_*.v) $(GLS_CELLS)/empt
 # the testbench binds to a unit that a flat netlist lacks, so it is left out;
 # every bit-exact check of the scoreboard stays.
 gls:
-	test -s $(GLS_NETLIST)
+	@test -s $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST); run make pnr or set GLS_NETLIST"; exit 1; }
 	mkdir -p $(GLS_DIR)/cases
 	sed '0,/^module ao_recon\b/s//module ao_recon_netlist/' $(GLS_NETLIST) > $(GLS_DIR)/ao_recon_netlist.v
 	cd $(GLS_SOURCE) && PYTHONPATH=dv/model $(PYTHON) -m ao_model.gen_case \

@@ -18,7 +18,11 @@ PNR_LOGS      := $(PNR_FLOW_DIR)/logs/asap7/ao_recon_pnr/base
 
 .PHONY: pnr pnr-synth pnr-flow pnr-flow-resume pnr-report
 
-pnr: pnr-synth pnr-flow pnr-report
+# The steps run one after the other, also under make -j.
+pnr:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-flow
+	$(MAKE) --no-print-directory pnr-report
 
 # -----------------------------------------------------------------------------
 # Synthesis at the pnr size
