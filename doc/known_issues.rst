@@ -19,7 +19,19 @@ known issue and does not fail ``make test``.
    ==== ============================================= ==========================================================
    No.  Issue                                         Reason and state
    ==== ============================================= ==========================================================
-   1    Equivalence of the flat netlist not proved    ``make eqcheck`` proves all 35 units of the recon build at
+   1    Full-size throughput not measured on the      ``make throughput`` on the release RTL did not finish: its
+        release RTL                                   simulation ran more than 40 minutes where the previous RTL
+                                                      needed a few. A 1,000-event case of the same size did not
+                                                      reach cycle 20,000 in two minutes on the release RTL,
+                                                      while the RTL before the accumulator row writes and the
+                                                      sweep's row guard ran all 336,400 cycles of it in 59
+                                                      seconds and passed. The cause, a hang or a slowdown of the
+                                                      full-size model, has not been found. The pnr-size
+                                                      throughput (8.107 cycles an event) and every suite case,
+                                                      including RAM latency 2, pass on the release RTL. The
+                                                      full-size figure of 10.931 cycles an event is from the
+                                                      previous RTL.
+   2    Equivalence of the flat netlist not proved    ``make eqcheck`` proves all 35 units of the recon build at
                                                       the pnr size, each synthesized alone with the project's
                                                       script, and the top's glue with every unit boxed (27
                                                       minutes on two threads). The flat netlist that layout
@@ -31,13 +43,13 @@ known issue and does not fail ``make test``.
                                                       failure, and has not been rerun. The whole setup as one
                                                       unit found no answer within 1,800 s, so it is proved as
                                                       its own units and its glue.
-   2    Gate level runs one case without timing       ``make gls`` passed ``top_smoke_4lane`` on the routed
+   3    Gate level runs one case without timing       ``make gls`` passed ``top_smoke_4lane`` on the routed
                                                       netlist of ``make pnr`` from unknown values (7,025
                                                       checks). It is the only case run at gate level, and it
                                                       runs without timing (``-nospecify``). The float64 ratio
                                                       check and counter deposits are not available on a flat
                                                       netlist.
-   3    Ideal-clock timing is negative after          By the synthesis tool's ideal-clock view with fan-out
+   4    Ideal-clock timing is negative after          By the synthesis tool's ideal-clock view with fan-out
         synthesis                                     wires and no buffering, the worst paths of ``make
                                                       synth-pnr`` are the control state's fan-out to the write
                                                       masks of the 64 accumulator macros (-679 ps, 4,096 pins),
@@ -48,7 +60,7 @@ known issue and does not fail ``make test``.
                                                       figures move by 100 ps or more between runs and serve only
                                                       to rank paths. The routed figures of ``make pnr`` (+288 ps
                                                       at WC) are the measure.
-   4    Per-event accuracy holds under the FLOOR rule The 2^-10 target holds where FLOOR follows the rule of the
+   5    Per-event accuracy holds under the FLOOR rule The 2^-10 target holds where FLOOR follows the rule of the
         only                                          interface specification, section 6.8. The largest FLOOR is
                                                       16 counts, so the rule can be kept at the pnr size only
                                                       while the largest voxel stays below about 3.7. With the
@@ -57,7 +69,7 @@ known issue and does not fail ``make test``.
                                                       whose model forward sums missed 2^-10 against float64 (1.5
                                                       x 10^-3 and 1.2 x 10^-3). ``top_long_random`` therefore
                                                       sets FLOOR by the rule for each subset.
-   5    Sens build not laid out                       The sens build is synthesized at the pnr size (``make
+   6    Sens build not laid out                       The sens build is synthesized at the pnr size (``make
                                                       synth-sens-pnr``, layout estimate met by 17 ps) but has
                                                       not been through layout. Its lane scale now takes its
                                                       multiply in pieces over three stages. By the ideal-clock
@@ -66,19 +78,19 @@ known issue and does not fail ``make test``.
                                                       length product (-181 ps). The sweep's reciprocal into the
                                                       scale multiply measured -380 ps in one synthesis and -98
                                                       ps in the next.
-   6    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
+   7    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
                                                       sixteen voxels a cycle, which is large for a sweep that
                                                       runs once per sensitivity image.
-   7    DRAIN is entered by polling                   ``top_control_modes`` reaches DRAIN by polling the state,
+   8    DRAIN is entered by polling                   ``top_control_modes`` reaches DRAIN by polling the state,
                                                       so the host bursts and RUN clear aimed at DRAIN may land
                                                       in the first cycles of SWEEP instead. Both states give the
                                                       same outcome.
-   8    Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio unit
+   9    Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio unit
                                                       in one cycle is reached by ``top_ratio_burst`` with its
                                                       fixed seed only. Records are dispatched about every second
                                                       cycle, so the four forward passes must end in the same
                                                       cycle.
-   9    Completion bound is layered                   The completion bound is proved in two layers. The pass
+   10   Completion bound is layered                   The completion bound is proved in two layers. The pass
                                                       engines are proved under a bounded full flag taken from
                                                       the arbiter's proved wait bound, and the abstract lane
                                                       then assumes that every image read returns within its
@@ -89,7 +101,7 @@ known issue and does not fail ``make test``.
                                                       forward-sum latencies in the lane harnesses and checker
                                                       are written as numbers, so a longer pipeline there must be
                                                       followed by hand.
-   10   Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
+   11   Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
                                                       read past its depth) are waived, because the faulted value
                                                       is never read. M126 (exponent of a zero normalize result
                                                       set to all ones) survives every test and is listed open.
@@ -102,27 +114,28 @@ known issue and does not fail ``make test``.
                                                       ``make formal``. ``ao_setup_recip`` has two mutants,
                                                       because it has only two distinct lines that a fault can be
                                                       drawn on.
-   11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
+   12   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
                                                       of 119) to keep CI short. ``make mutants-all`` runs the
                                                       whole table. Every row has been run, in batches, after the
                                                       last RTL change to its unit, but the whole table has not
                                                       been run in one go.
-   12   Strict macro models run in five cases         The register-file models in ``dv/macros`` give X for an
+   13   Strict macro models run in five cases         The register-file models in ``dv/macros`` give X for an
                                                       unknown enable, address or clock and for a row read and
                                                       written on one edge only when ``AO_MACRO_STRICT`` is
                                                       defined, which five suite cases do (both RAM latencies,
                                                       the sens build and two cases with 85% stream stalls). The
                                                       other macro cases keep the lenient models, which return
                                                       the old row.
-   13   Register unit bench accepts two values        The testbench's ``rw`` command expects the exact outcome
+   14   Register unit bench accepts two values        The testbench's ``rw`` command expects the exact outcome
                                                       of section 7.6 of the interface specification, but the
                                                       register unit testbench still accepts either value for a
                                                       read taken one to write-latency edges after the write.
-   14   Setup flop count                              The carried fields of the setup now sit in circular
+   15   Setup flop count                              The carried fields of the setup now sit in circular
                                                       buffers (5,847 flops against 9,215 for the delay lines),
                                                       but the multiplies cut into pieces added pipeline flops,
                                                       so the setup holds 19,653 flops against 20,152 before.
-   15   Throughput runs outside CI                    ``make throughput`` takes about 15 minutes on 8 cores
-                                                      (case writing, a full-size build and the run), so CI does
-                                                      not run it. ``make throughput-pnr`` takes about 3.
+   16   Throughput runs outside CI                    ``make throughput`` builds the full size in Verilator,
+                                                      writes the 100,000-event case and runs it, and ``make
+                                                      throughput-pnr`` took 4.7 minutes with four build jobs, so
+                                                      CI runs neither.
    ==== ============================================= ==========================================================

@@ -62,10 +62,10 @@ The figures of the data path are listed below.
    ===================== ========================= ========================= ==================== =======
    Target                Required                  Measured                  Make target          State
    ===================== ========================= ========================= ==================== =======
-   Throughput, full size at most 16 cycles an      10.931 cycles an event    make throughput      met
-                         event on average (about   (35.1 million events a
-                         24 million events a       second)
-                         second), 100,000 events
+   Throughput, full size at most 16 cycles an      not measured on the       make throughput      open
+                         event on average (about   release RTL; 10.931
+                         24 million events a       cycles an event on the
+                         second), 100,000 events   previous RTL
                          of a uniform cylinder,
                          200 ps, 2 mm voxels
    Throughput, pnr size  as above, 10,000 events   8.107 cycles an event     make throughput-pnr  met
@@ -82,8 +82,10 @@ The figures of the data path are listed below.
    ===================== ========================= ========================= ==================== =======
 
 The full-size throughput figure comes from the last documented run, which
-came before the accumulator banks moved to whole-row writes. The pnr-size
-figure was measured again on the release RTL and did not change.
+came before the accumulator banks moved to whole-row writes. On the release
+RTL the full-size simulation did not finish (Known Issues), so the target is
+open at that size. The pnr-size figure was measured again on the release RTL
+and did not change.
 
 The per-event target holds only while FLOOR follows the rule of the
 Anchoveta-OSEM Interface Specification, section 6.8, and the Known Issues
@@ -258,9 +260,9 @@ threads on a shared eight-core machine, unless the row says otherwise.
    synth-sens-pnr   sens build at the pnr size                   +17 ps            1 min 15 s
    synth            recon build at the full size                 +51 ps            4 min 20 s, 4.1 GB
    regress SEEDS=1  top_long_random on seed 101                  passed            1 min 29 s
-   throughput       throughput at the full size, 100,000 events  passed, 10.931    about 15 min on eight cores, last
-                                                                                   documented run, before the
-                                                                                   accumulator row writes
+   throughput       throughput at the full size, 100,000 events  did not finish    stopped after more than 40 min of
+                                                                                   simulation; 10.931 on the
+                                                                                   previous RTL
    mutants-all      every row of the mutation table              not run in one    about 12 min on eight cores
                                                                  go                (estimate)
    pnr              recon build at the pnr size through layout   met, +288.4 ps    30 min on six threads
@@ -284,5 +286,6 @@ main ones are listed below.
 
 * Equivalence is proved unit by unit, not for the flat netlist that layout
   takes.
+* The full-size throughput run does not finish on the release RTL.
 * One survivor of the mutation table (M126) is open.
 * The per-event accuracy target holds under the FLOOR rule only.

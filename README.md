@@ -80,7 +80,7 @@ machine.
 | Target | Work | Run time |
 |---|---|---|
 | `make throughput-pnr` | throughput at the pnr size, 10,000 events | 7.5 min, measured |
-| `make throughput` | throughput at full size, 100,000 events | about 15 min on eight cores |
+| `make throughput` | throughput at full size, 100,000 events | did not finish on the release RTL (known issue 1) |
 | `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 1.9 min and 1.2 min, measured |
 | `make synth` | recon build at full size | 4.3 min and 4.1 GB, measured |
 | `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1.5 min a seed, measured |
@@ -96,7 +96,7 @@ routed netlist exists.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | 10.931 cycles an event | `make throughput` |
+| Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | not measured on the release RTL (the run did not finish); 10.931 cycles an event on the previous RTL | `make throughput` |
 | Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.107 cycles an event | `make throughput-pnr` |
 | Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 5.8e-4, under the FLOOR rule | `make test` |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.024% | `make test` |
@@ -124,7 +124,8 @@ proofs, the mutation results and the throughput breakdown.
 ## Known issues
 
 The Known Issues document in `doc/` lists every open issue, missed target
-and unbuilt feature with its reason. The main ones are the equivalence
+and unbuilt feature with its reason. The main ones are the full-size
+throughput run, which does not finish on the release RTL, the equivalence
 proof, which covers every unit synthesized alone but not the flat netlist
 that layout takes, the open mutant M126, the sens build, which has not been
 through layout, and the per-event precision target, which holds under the
