@@ -108,11 +108,18 @@ module ao_rmw_checker #(
   end
 
   // A write-back writes its whole row, so the other word of the row must be
-  // written as it last was.
+  // written as it last was. The compare is taken outside the property,
+  // because a property that reads the shadow arrays makes the simulator
+  // sample both arrays every cycle.
+  logic neighbour_ok;
+
+  always_comb begin
+    neighbour_ok = dir_sel || !rmw_valid_wb || known[rmw_addr_wb^1] != ACC_MAX
+        || rmw_other_wb == shadow[rmw_addr_wb^1];
+  end
+
   a_neighbour_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !dir_sel && rmw_valid_wb && known[rmw_addr_wb^1] == ACC_MAX
-      |-> rmw_other_wb == shadow[rmw_addr_wb^1]);
+  assert property (@(posedge clk) disable iff (!rst_n) neighbour_ok);
 
   a_sum_exact :
   assert property (@(posedge clk) disable iff (!rst_n) data_ok);
