@@ -25,12 +25,15 @@ known issue and does not fail ``make test``.
                                                       reach cycle 20,000 in two minutes on the release RTL,
                                                       while the RTL before the accumulator row writes and the
                                                       sweep's row guard ran all 336,400 cycles of it in 59
-                                                      seconds and passed. The cause, a hang or a slowdown of the
-                                                      full-size model, has not been found. The pnr-size
-                                                      throughput (8.107 cycles an event) and every suite case,
-                                                      including RAM latency 2, pass on the release RTL. The
-                                                      full-size figure of 10.931 cycles an event is from the
-                                                      previous RTL.
+                                                      seconds and passed. The RTL just before the row change,
+                                                      with the current testbench, runs the case at full speed,
+                                                      so the cause lies in that change or in the checkers added
+                                                      with it. It has not been found, and moving the new
+                                                      neighbour compare of the read-modify-write checker out of
+                                                      its property did not cure it. The pnr-size throughput
+                                                      (8.107 cycles an event) and every suite case, including
+                                                      RAM latency 2, pass on the release RTL. The full-size
+                                                      figure of 10.931 cycles an event is from the previous RTL.
    2    Equivalence of the flat netlist not proved    ``make eqcheck`` proves all 35 units of the recon build at
                                                       the pnr size, each synthesized alone with the project's
                                                       script, and the top's glue with every unit boxed (27
