@@ -1,0 +1,219 @@
+# =============================================================================
+# session.py : sorter script writer beside the model
+# =============================================================================
+import copy
+import json
+import os
+
+import numpy as np
+
+from . import fields as fd
+from .model import Sorter
+
+
+class CaseError(Exception):
+    pass
+
+
+class Session:
+    def __init__(self, desc, outdir):
+        self.desc = desc
+        self.outdir = outdir
+        self.inputs = desc.get("inputs", 4)
+        self.model = Sorter(self.inputs, desc.get("mult_max", 4),
+                            desc.get("opener_depth", 32))
+        self.rng = np.random.default_rng(desc.get("seed", 1))
+        os.makedirs(outdir, exist_ok=True)
+        self.lines = ["# sorter case %s, %d inputs" % (desc["name"], self.inputs)]
+        self.feeds = 0
+        self.expects = []
+        self.expect_start = None
+        self.fed_words = [0] * self.inputs
+        self.summary = dict(name=desc["name"], inputs=self.inputs, feeds=0,
+                            words_fed=0, prompt_words=0, delayed_words=0)
+
+    # -------------------------------------------------------------------------
+    # Lines and files
+    # -------------------------------------------------------------------------
+    def emit(self, *tokens):
+        self.lines.append(" ".join(str(t) for t in tokens))
+
+    def comment(self, text):
+        self.lines.append("# " + text)
+
+    def path(self, name):
+        return os.path.join(self.outdir, name)
+
+    # -------------------------------------------------------------------------
+    # Registers
+    # -------------------------------------------------------------------------
+    @staticmethod
+    def address(reg):
+        return fd.REG[reg] if isinstance(reg, str) else reg
+
+    def write(self, reg, data, expect=None):
+        addr = self.address(reg)
+        resp = self.model.write(addr, data)
+        if expect is not None and resp != expect:
+            raise CaseError("write %03x %08x answers %d, the case wants %d"
+                            % (addr, data, resp, expect))
+        self.emit("write", "%03x" % addr, "%08x" % (data & 0xFFFFFFFF), resp)
+        return resp
+
+    def read(self, reg, mask=0xFFFFFFFF):
+        addr = self.address(reg)
+        resp, value = self.model.read(addr)
+        self.emit("read", "%03x" % addr, "%08x" % (value & mask), "%08x" % mask,
+                  resp)
+        return value
+
+    def poll(self, reg, data, mask, limit=100000):
+        self.emit("poll", "%03x" % self.address(reg), "%08x" % data,
+                  "%08x" % mask, limit)
+
+    def configure(self, regs):
+        for name, value in regs.items():
+            self.write(name, value, expect=fd.OKAY)
+
+    def read_counter(self, k):
+        base = fd.COUNTER_BASE + 8 * k
+        self.read(base)
+        self.read(base + 4)
+
+    def counters(self, ks=None):
+        self.comment("counters")
+        for k in (ks if ks is not None else fd.mapped_counters(self.inputs)):
+            self.read_counter(k)
+
+    def deposit(self, k, value):
+        self.model.deposit(k, value)
+        self.emit("deposit", k, "%012x" % (value & fd.COUNTER_MAX))
+
+    # -------------------------------------------------------------------------
+    # Streams
+    # -------------------------------------------------------------------------
+    def expect(self):
+        self.close_expect()
+        self.expect_start = (len(self.model.prompt_out),
+                             len(self.model.delayed_out), len(self.expects))
+        self.emit("expect", len(self.expects))
+        self.expects.append(None)
+
+    def close_expect(self, extra=None):
+        if self.expect_start is None:
+            return
+        p0, d0, seg = self.expect_start
+        prompt = self.model.prompt_out[p0:]
+        delayed = self.model.delayed_out[d0:]
+        if extra is not None:
+            prompt = prompt + extra[0]
+            delayed = delayed + extra[1]
+        self.expects[seg] = (prompt, delayed)
+        self.expect_start = None
+
+    def feed(self, streams, nogap=False):
+        streams = [list(s) for s in streams] + \
+            [[] for _ in range(self.inputs - len(streams))]
+        seg = self.feeds
+        self.feeds += 1
+        for n, words in enumerate(streams):
+            if words:
+                with open(self.path("in%d_%d.hex" % (n, seg)), "w") as handle:
+                    for word in words:
+                        handle.write("%016x\n" % word)
+            self.fed_words[n] += len(words)
+        self.model.feed(streams)
+        self.emit("feed", seg, "nogap" if nogap else "")
+        self.lines[-1] = self.lines[-1].rstrip()
+        self.summary["feeds"] += 1
+        self.summary["words_fed"] += sum(len(s) for s in streams)
+
+    def wait_fed(self):
+        self.emit("wait_fed")
+
+    def wait_cycles(self, cycles):
+        self.emit("wait_cycles", int(cycles))
+
+    def stall(self, prompt, delayed):
+        self.emit("stall", int(prompt), int(delayed))
+
+    def idle(self):
+        """Leave RUN set with nothing fed until the timeouts have run out."""
+        timeout = self.model.reg["TIMEOUT"]
+        marked = self.model.idle()
+        self.comment("idle, inputs %s time out" % (marked or "none"))
+        self.wait_cycles((self.inputs + 1) * (timeout + 256) + 2000)
+        return marked
+
+    def expect_done(self, limit=None):
+        if limit is None:
+            limit = 200000 + 40 * (len(self.model.prompt_out)
+                                   + len(self.model.delayed_out)
+                                   + sum(self.fed_words))
+        self.emit("expect_done", int(limit))
+
+    def run(self):
+        self.write("CTRL", fd.CTRL_RUN, expect=fd.OKAY)
+
+    def stop(self):
+        self.write("CTRL", 0, expect=fd.OKAY)
+
+    def flush(self, limit=None):
+        """RUN cleared, FLUSH, every expected word received, FLUSH_DONE."""
+        if self.model.run:
+            self.stop()
+        self.write("CTRL", fd.CTRL_FLUSH, expect=fd.OKAY)
+        self.expect_done(limit)
+        self.poll("STICKY", fd.STICKY_FLUSH_DONE, fd.STICKY_FLUSH_DONE)
+        self.model.flush_done()
+        self.read("CTRL")
+        self.read("STATUS")
+        self.write("STICKY", fd.STICKY_FLUSH_DONE)
+
+    def acquisition(self, segments, nogap=False, flush=True):
+        """One expected list over several segments, each fed to the end."""
+        self.expect()
+        self.run()
+        for streams in segments:
+            self.feed(streams, nogap)
+            self.wait_fed()
+        if flush:
+            self.flush()
+
+    def reset(self, cycles=10):
+        """A reset with work in flight: the open list is what a flush would
+        have written, of which the sinks check the prefix received."""
+        if self.expect_start is not None:
+            shadow = copy.deepcopy(self.model)
+            p0, d0 = len(shadow.prompt_out), len(shadow.delayed_out)
+            shadow.flush()
+            self.close_expect((shadow.prompt_out[p0:], shadow.delayed_out[d0:]))
+        self.model.reset()
+        self.emit("reset", int(cycles))
+
+    # -------------------------------------------------------------------------
+    # End
+    # -------------------------------------------------------------------------
+    def finish(self):
+        self.close_expect()
+        self.emit("end")
+        os.makedirs(self.outdir, exist_ok=True)
+        for seg, lists in enumerate(self.expects):
+            prompt, delayed = lists
+            for stem, words in (("prompt", prompt), ("delayed", delayed)):
+                with open(self.path("%s_%d.hex" % (stem, seg)), "w") as handle:
+                    for word in words:
+                        handle.write("%032x\n" % word)
+        with open(self.path("script.txt"), "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+        model = self.model
+        self.summary["prompt_words"] = len(model.prompt_out)
+        self.summary["delayed_words"] = len(model.delayed_out)
+        self.summary["expect_lists"] = len(self.expects)
+        self.summary["opener_queue_peak"] = model.max_queue
+        self.summary["counters"] = {fd.counter_name(k): model.counters[k]
+                                    for k in fd.mapped_counters(self.inputs)
+                                    if model.counters[k]}
+        with open(self.path("summary.json"), "w") as handle:
+            json.dump(self.summary, handle, indent=1, sort_keys=True)
+            handle.write("\n")
