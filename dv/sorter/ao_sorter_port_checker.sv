@@ -1,0 +1,251 @@
+// =============================================================================
+// ao_sorter_port_checker.sv : protocol rules at the sorter ports
+// =============================================================================
+module ao_sorter_port_checker #(
+    parameter integer INPUTS = 4
+) (
+    input logic                 aclk,
+    input logic                 aresetn,
+    input logic [INPUTS*64-1:0] s_axis_single_tdata,
+    input logic [   INPUTS-1:0] s_axis_single_tvalid,
+    input logic [   INPUTS-1:0] s_axis_single_tready,
+    input logic [        127:0] m_axis_prompt_tdata,
+    input logic                 m_axis_prompt_tvalid,
+    input logic                 m_axis_prompt_tready,
+    input logic [        127:0] m_axis_delayed_tdata,
+    input logic                 m_axis_delayed_tvalid,
+    input logic                 m_axis_delayed_tready,
+    input logic [         11:0] s_axil_awaddr,
+    input logic                 s_axil_awvalid,
+    input logic                 s_axil_awready,
+    input logic [         31:0] s_axil_wdata,
+    input logic [          3:0] s_axil_wstrb,
+    input logic                 s_axil_wvalid,
+    input logic                 s_axil_wready,
+    input logic [          1:0] s_axil_bresp,
+    input logic                 s_axil_bvalid,
+    input logic                 s_axil_bready,
+    input logic [         11:0] s_axil_araddr,
+    input logic                 s_axil_arvalid,
+    input logic                 s_axil_arready,
+    input logic [         31:0] s_axil_rdata,
+    input logic [          1:0] s_axil_rresp,
+    input logic                 s_axil_rvalid,
+    input logic                 s_axil_rready,
+    input logic                 irq
+);
+
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Read by the testbench for its summary
+  int unsigned failures = 0;
+
+  // ---------------------------------------------------------------------------
+  // Reset window
+  // ---------------------------------------------------------------------------
+  // The count reaches SETTLED on the fourth edge after aresetn rises: two
+  // synchronizer edges, then the release cycle, in which no port may take a
+  // transfer yet.
+  localparam logic [1:0] SETTLED = 2'd3;
+
+  logic [1:0] since_reset;
+
+  always @(posedge aclk or negedge aresetn) begin
+    if (!aresetn) since_reset <= 2'd0;
+    else if (since_reset != SETTLED) since_reset <= since_reset + 2'd1;
+  end
+
+  wire quiet = !aresetn || since_reset != SETTLED;
+
+  wire [INPUTS+2:0] ready_outputs = {
+    s_axis_single_tready, s_axil_awready, s_axil_wready, s_axil_arready
+  };
+  wire [3:0] valid_outputs = {
+    m_axis_prompt_tvalid, m_axis_delayed_tvalid, s_axil_bvalid, s_axil_rvalid
+  };
+
+  quiet_ready_a :
+  assert property (@(posedge aclk) quiet |-> ready_outputs == '0)
+  else begin
+    failures++;
+    $error("ready output %b high in reset or in the release cycle", ready_outputs);
+  end
+
+  quiet_valid_a :
+  assert property (@(posedge aclk) quiet |-> valid_outputs == '0)
+  else begin
+    failures++;
+    $error("valid output %b high in reset or in the release cycle", valid_outputs);
+  end
+
+  known_a :
+  assert property (@(posedge aclk) !quiet |-> !$isunknown({ready_outputs, valid_outputs, irq}))
+  else begin
+    failures++;
+    $error("handshake output or irq unknown");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Handshake stability
+  // ---------------------------------------------------------------------------
+  for (genvar n = 0; n < INPUTS; n++) begin : g_single
+    single_hold_a :
+    assert property (@(posedge aclk) disable iff (!aresetn)
+        s_axis_single_tvalid[n] && !s_axis_single_tready[n] |=>
+        s_axis_single_tvalid[n] && $stable(
+        s_axis_single_tdata[64*n+:64]
+    ))
+    else begin
+      failures++;
+      $error("single word of input %0d withdrawn or changed before tready", n);
+    end
+  end
+
+  prompt_hold_a :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      m_axis_prompt_tvalid && !m_axis_prompt_tready |=>
+      m_axis_prompt_tvalid && $stable(
+      m_axis_prompt_tdata
+  ))
+  else begin
+    failures++;
+    $error("prompt word withdrawn or changed before tready");
+  end
+
+  delayed_hold_a :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      m_axis_delayed_tvalid && !m_axis_delayed_tready |=>
+      m_axis_delayed_tvalid && $stable(
+      m_axis_delayed_tdata
+  ))
+  else begin
+    failures++;
+    $error("delayed word withdrawn or changed before tready");
+  end
+
+  prompt_known_a :
+  assert property (@(posedge aclk) !quiet && m_axis_prompt_tvalid |-> !$isunknown(
+      m_axis_prompt_tdata
+  ))
+  else begin
+    failures++;
+    $error("prompt word unknown");
+  end
+
+  delayed_known_a :
+  assert property (@(posedge aclk) !quiet && m_axis_delayed_tvalid |-> !$isunknown(
+      m_axis_delayed_tdata
+  ))
+  else begin
+    failures++;
+    $error("delayed word unknown");
+  end
+
+  axil_b_hold_a :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else begin
+    failures++;
+    $error("AXI4-Lite B withdrawn or changed before bready");
+  end
+
+  axil_r_hold_a :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ))
+  else begin
+    failures++;
+    $error("AXI4-Lite R withdrawn or changed before rready");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register accesses
+  // ---------------------------------------------------------------------------
+  // Open counts of address, data and response handshakes. The master keeps
+  // one write and one read open at a time.
+  int unsigned aw_taken;
+  int unsigned w_taken;
+  int unsigned b_taken;
+  int unsigned ar_taken;
+  int unsigned r_taken;
+
+  always @(posedge aclk or negedge aresetn) begin
+    if (!aresetn) begin
+      aw_taken <= 0;
+      w_taken  <= 0;
+      b_taken  <= 0;
+      ar_taken <= 0;
+      r_taken  <= 0;
+    end else begin
+      aw_taken <= aw_taken + (s_axil_awvalid && s_axil_awready);
+      w_taken  <= w_taken + (s_axil_wvalid && s_axil_wready);
+      b_taken  <= b_taken + (s_axil_bvalid && s_axil_bready);
+      ar_taken <= ar_taken + (s_axil_arvalid && s_axil_arready);
+      r_taken  <= r_taken + (s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  b_after_write_a :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      s_axil_bvalid |-> aw_taken > b_taken && w_taken > b_taken)
+  else begin
+    failures++;
+    $error("AXI4-Lite B without a write whose AW and W were taken");
+  end
+
+  r_after_read_a :
+  assert property (@(posedge aclk) disable iff (!aresetn) s_axil_rvalid |-> ar_taken > r_taken)
+  else begin
+    failures++;
+    $error("AXI4-Lite R without a read whose AR was taken");
+  end
+
+  error_zero_a :
+  assert property (@(posedge aclk) disable iff (!aresetn)
+      s_axil_rvalid && s_axil_rresp == RESP_SLVERR |-> s_axil_rdata == '0)
+  else begin
+    failures++;
+    $error("AXI4-Lite read error with data %08h", s_axil_rdata);
+  end
+
+endmodule
+
+// =============================================================================
+// Bind
+// =============================================================================
+bind ao_sorter ao_sorter_port_checker #(
+    .INPUTS(INPUTS)
+) u_port_checker (
+    .aclk                 (aclk),
+    .aresetn              (aresetn),
+    .s_axis_single_tdata  (s_axis_single_tdata),
+    .s_axis_single_tvalid (s_axis_single_tvalid),
+    .s_axis_single_tready (s_axis_single_tready),
+    .m_axis_prompt_tdata  (m_axis_prompt_tdata),
+    .m_axis_prompt_tvalid (m_axis_prompt_tvalid),
+    .m_axis_prompt_tready (m_axis_prompt_tready),
+    .m_axis_delayed_tdata (m_axis_delayed_tdata),
+    .m_axis_delayed_tvalid(m_axis_delayed_tvalid),
+    .m_axis_delayed_tready(m_axis_delayed_tready),
+    .s_axil_awaddr        (s_axil_awaddr),
+    .s_axil_awvalid       (s_axil_awvalid),
+    .s_axil_awready       (s_axil_awready),
+    .s_axil_wdata         (s_axil_wdata),
+    .s_axil_wstrb         (s_axil_wstrb),
+    .s_axil_wvalid        (s_axil_wvalid),
+    .s_axil_wready        (s_axil_wready),
+    .s_axil_bresp         (s_axil_bresp),
+    .s_axil_bvalid        (s_axil_bvalid),
+    .s_axil_bready        (s_axil_bready),
+    .s_axil_araddr        (s_axil_araddr),
+    .s_axil_arvalid       (s_axil_arvalid),
+    .s_axil_arready       (s_axil_arready),
+    .s_axil_rdata         (s_axil_rdata),
+    .s_axil_rresp         (s_axil_rresp),
+    .s_axil_rvalid        (s_axil_rvalid),
+    .s_axil_rready        (s_axil_rready),
+    .irq                  (irq)
+);

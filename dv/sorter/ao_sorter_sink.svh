@@ -1,0 +1,122 @@
+// =============================================================================
+// ao_sorter_sink.svh : output stream sink and word comparison
+// =============================================================================
+class ao_sorter_sink;
+  virtual ao_stream_if         vif;
+  ao_scoreboard                sb;
+  string                       name;
+  int unsigned                 stall_pct;
+  logic                [127:0] expected       [$];
+  longint unsigned             received;
+  longint unsigned             listed;
+  int unsigned                 mismatches;
+  int unsigned                 mismatch_limit;
+  logic                [  7:0] seq;
+
+  function new(string name, virtual ao_stream_if vif, ao_scoreboard sb);
+    this.name      = name;
+    this.vif       = vif;
+    this.sb        = sb;
+    stall_pct      = 20;
+    received       = 0;
+    listed         = 0;
+    mismatches     = 0;
+    mismatch_limit = 8;
+    seq            = '0;
+  endfunction
+
+  function void push(logic [127:0] word);
+    expected.push_back(word);
+    listed++;
+  endfunction
+
+  function bit pending();
+    return expected.size() != 0;
+  endfunction
+
+  // Words compared so far were checked in order, so what was received is a
+  // prefix of the list; the rest of the list is dropped.
+  function int unsigned drop();
+    int unsigned left;
+    left = expected.size();
+    expected.delete();
+    return left;
+  endfunction
+
+  static function string describe(logic [127:0] word);
+    if (word[127:126] == 2'b01)
+      return $sformatf("mark code %0d time %012h seq %02h", word[125:122], word[63:16], word[15:8]);
+    return $sformatf(
+        "pair A %0d/%0d B %0d/%0d tof %0d seq %02h",
+        word[125:119],
+        word[118:109],
+        word[108:102],
+        word[101:92],
+        $signed(
+            word[91:82]
+        ),
+        word[15:8]
+    );
+  endfunction
+
+  // Checks of the specification that hold for every word, whatever the list
+  function void check_word(logic [127:0] word);
+    sb.check(crc8_event(word) === word[7:0], $sformatf(
+             "%s word %0d has CRC %02h, expected %02h", name, received, word[7:0], crc8_event(word)
+             ));
+    sb.check(word[15:8] === seq, $sformatf(
+             "%s word %0d has sequence count %02h, expected %02h", name, received, word[15:8], seq
+             ));
+    seq = word[15:8] + 8'd1;
+  endfunction
+
+  function void compare(logic [127:0] word);
+    logic [127:0] want;
+
+    check_word(word);
+    if (expected.size() == 0) begin
+      sb.fail($sformatf("%s word %0d not expected: %032h (%s)", name, received, word, describe(word)
+              ));
+      return;
+    end
+    want = expected.pop_front();
+    if (word === want) begin
+      sb.pass();
+      return;
+    end
+    mismatches++;
+    if (mismatches > mismatch_limit) begin
+      sb.fail($sformatf("%s word %0d differs", name, received));
+      return;
+    end
+    sb.fail($sformatf(
+            "%s word %0d differs\n    got      %032h (%s)\n    expected %032h (%s)",
+            name,
+            received,
+            word,
+            describe(
+                word
+            ),
+            want,
+            describe(
+                want
+            )
+            ));
+  endfunction
+
+  task automatic run();
+    vif.tready <= 1'b0;
+    forever begin
+      vif.tready <= stall_pct >= 100 ? 1'b0 : !chance(stall_pct);
+      @(posedge vif.aclk);
+      if (!vif.aresetn) begin
+        seq = '0;
+        continue;
+      end
+      if (vif.tvalid && vif.tready) begin
+        compare(vif.tdata[127:0]);
+        received++;
+      end
+    end
+  endtask
+endclass
