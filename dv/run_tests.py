@@ -13,6 +13,8 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
+SORTER_FILES = ["rtl/sorter.f", "dv/sorter/tb_sorter.f"]
+CASE_KINDS = {"case": "ao_model.gen_case", "sorter": "ao_model.sorter.gen_case"}
 SENS_FILES = "rtl/sens.f"
 MACRO_FILES = ["dv/macros/fakeregfile_128x64.v", "dv/macros/fakeregfile_64x64.v",
                "dv/macros/fakeregfile_32x46.v"]
@@ -51,11 +53,11 @@ def run_model(*args):
         cwd=ROOT, env=env, capture_output=True, text=True, timeout=TIMEOUT_S)
 
 
-def generate_case(name, build, source, seed):
+def generate_case(name, build, source, seed, kind="case"):
     out = case_dir(build, name)
     source = os.path.join(ROOT, "dv", "tests", "cases", source + ".json")
     extra = [] if seed is None else ["--seed", str(seed)]
-    result = run_model("ao_model.gen_case", source, out, *extra)
+    result = run_model(CASE_KINDS[kind], source, out, *extra)
     if result.returncode != 0:
         raise RuntimeError("case generation failed for %s:\n%s%s"
                            % (name, result.stdout, result.stderr))
@@ -66,7 +68,7 @@ def seeded(test, seed):
     """A copy of a test on another seed, with its case written on that seed."""
     name = "%s.seed%d" % (test["name"], seed)
     copy = dict(test, name=name, seed=str(seed))
-    if test["kind"] == "case":
+    if test["kind"] in CASE_KINDS:
         copy.update(case="%s.seed%d" % (test["case"], seed),
                     source=test["case"], case_seed=seed)
     return copy
@@ -102,7 +104,15 @@ def command(test, build):
     defines = [d for d in test.get("defines", "").split(",") if d]
     plusargs = [p for p in test.get("plusargs", "").split(",") if p]
     sens = "AO_SENS" in defines
-    if test["kind"] == "case":
+    dut = "ao_sens" if sens else "ao_recon"
+    if test["kind"] == "sorter":
+        files = SORTER_FILES
+        top = "tb_sorter"
+        dut = "ao_sorter"
+        plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
+                                                "script.txt"))
+        plusargs.append("+seed=" + test.get("seed", "1"))
+    elif test["kind"] == "case":
         files = top_files(defines)
         top = "tb_top"
         plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
@@ -115,8 +125,7 @@ def command(test, build):
         init = os.environ.get("SIM_RANDOM_INIT")
         if not init:
             raise RuntimeError("SIM_RANDOM_INIT is not set")
-        plusargs.insert(0, init.format(seed=test.get("seed", "1"),
-                                       dut="ao_sens" if sens else "ao_recon"))
+        plusargs.insert(0, init.format(seed=test.get("seed", "1"), dut=dut))
     return template.format(
         defines=" ".join("+define+" + d for d in defines),
         files=" ".join(("-f " + f) if f.endswith(".f") else f for f in files),
@@ -173,8 +182,9 @@ def main():
         tests = [seeded(t, int(s)) for s in args.seed.split(",") for t in tests]
     known = {row[0] for row in read_table(os.path.join(ROOT, args.known))}
 
-    cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"))
-             for t in tests if t["kind"] == "case"}
+    cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"),
+                         t["kind"])
+             for t in tests if t["kind"] in CASE_KINDS}
 
     def write(name):
         try:

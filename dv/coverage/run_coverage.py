@@ -40,6 +40,8 @@ def build_key(test):
     defines = tuple(sorted(d for d in test.get("defines", "").split(",") if d))
     if test["kind"] == "case":
         return ("tb_top", tuple(run_tests.top_files(defines)), defines)
+    if test["kind"] == "sorter":
+        return ("tb_sorter", tuple(run_tests.SORTER_FILES), defines)
     return (test["top"], tuple(test["files"].split(",")), defines)
 
 
@@ -101,10 +103,11 @@ def run(test, binary, out):
         os.remove(data)
     seed = test.get("seed", "1")
     cmd = [binary] + [p for p in test.get("plusargs", "").split(",") if p]
-    if test["kind"] == "case":
+    if test["kind"] in run_tests.CASE_KINDS:
         case_dir = run_tests.case_dir(out, test["case"])
         cmd.append("+case=" + os.path.join(case_dir, "script.txt"))
-        cmd.append("+ratio_log=" + run_tests.ratio_log(test, out))
+        if test["kind"] == "case":
+            cmd.append("+ratio_log=" + run_tests.ratio_log(test, out))
         cmd.append("+seed=" + seed)
     if test.get("init") == "random":
         cmd.append("+verilator+rand+reset+2")
@@ -286,7 +289,7 @@ def has_statements(source):
     if re.search(r"\b(always|initial|function|task)\b", text):
         return True
     name = os.path.basename(source)
-    for listing in ("rtl/recon.f", "rtl/sens.f"):
+    for listing in ("rtl/recon.f", "rtl/sens.f", "rtl/sorter.f"):
         with open(os.path.join(ROOT, listing)) as handle:
             if any(os.path.basename(line.strip()) == name for line in handle):
                 return False
@@ -343,8 +346,9 @@ def main():
     # Cases, builds and runs
     # -------------------------------------------------------------------------
     if not args.report_only:
-        cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"))
-                 for t in tests if t["kind"] == "case"}
+        cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"),
+                             t["kind"])
+                 for t in tests if t["kind"] in run_tests.CASE_KINDS}
 
         def write(name):
             try:
@@ -367,7 +371,7 @@ def main():
         # Each build compiles on two jobs, and the runs of a build start as
         # soon as it is done, so that the long builds overlap the short runs.
         keys = sorted({build_key(t) for t in tests})
-        keys.sort(key=lambda k: (k[0] != "tb_top",
+        keys.sort(key=lambda k: (k[0] not in ("tb_top", "tb_sorter"),
                                  -sum(build_key(t) == k for t in tests)))
         builders = concurrent.futures.ThreadPoolExecutor(
             max(1, args.jobs // BUILD_JOBS))
