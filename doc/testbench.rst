@@ -352,3 +352,150 @@ the number of digits given below.
 
 A new command is added as one task in ``ao_script`` and one line of its
 command table.
+
+5 Sorter Testbench
+==================
+
+5.1 Structure
+-------------
+
+The sorter testbench ``tb_sorter`` drives the sorter top ``ao_sorter``
+through its ports only. It replays a case written by the model and compares
+every word of both output streams, in order, with the model's expected lists,
+and every register and counter read with the value in the script. Expected
+values never come from the design.
+
+The testbench is built from plain classes in the package
+``ao_sorter_tb_pkg``. The scoreboard and the AXI4-Lite master are those of the
+kernel's testbench. The components are listed below.
+
+.. table:: Sorter testbench components
+
+   ====================== ======================================================
+   Class                  Job
+   ====================== ======================================================
+   ``ao_sorter_driver``   one single stream each, in the background with random
+                          tvalid gaps, a word held on the bus until it is taken
+   ``ao_sorter_sink``     prompt and delayed streams with random tready
+                          back-pressure, compare each word with its list
+   ``ao_axil_master``     AXI4-Lite writes and reads with random delays
+   ``ao_sorter_script``   reads the case script and runs its commands in order
+   ``ao_scoreboard``      counts passed checks and errors
+   ====================== ======================================================
+
+Besides the list compare, each sink checks two rules of the specification on
+every word it takes, whatever the list holds: the CRC-8 over bits 127:8, and
+the sequence count, which starts at zero after reset and advances by one with
+every word of its stream.
+
+The checker ``ao_sorter_port_checker`` is bound to ``ao_sorter``. It holds the
+protocol rules at the ports: no ready and no valid output in reset and in the
+release cycle after it, no unknown handshake output or output word, valid held
+with a stable payload until ready on every stream and on B and R, B only
+after a write whose AW and W were taken, R only after a read whose AR was
+taken, and zero read data with SLVERR. Its failures count into the summary.
+
+5.2 Case Format
+---------------
+
+A sorter case is a folder written by the model from a JSON file of
+``dv/tests/cases`` (``sorter_<name>.json``) with the command below. The
+folder holds the script ``script.txt``, its data files and ``summary.json``,
+the model's counts for reports.
+
+.. code-block:: text
+
+   PYTHONPATH=dv/model python3 -m ao_model.sorter.gen_case \
+       dv/tests/cases/sorter_<name>.json OUTDIR --seed N
+
+The script holds one command a line. Blank lines are ignored, and a ``#``
+starts a comment. ADDR, DATA, MASK and VALUE are hexadecimal without a
+prefix, RESP is 0 (OKAY) or 2 (SLVERR), and the other numbers are decimal.
+The commands are listed below.
+
+.. table:: Sorter script commands
+
+   =============================== =============================================
+   Command                         Action
+   =============================== =============================================
+   ``write ADDR DATA RESP``        AXI4-Lite write with every strobe set,
+                                   expect BRESP = RESP
+   ``read ADDR DATA MASK RESP``    AXI4-Lite read, expect (RDATA & MASK) = DATA
+                                   and RRESP = RESP
+   ``poll ADDR DATA MASK LIMIT``   read until (RDATA & MASK) = DATA with OKAY,
+                                   error after LIMIT cycles
+   ``feed SEG [nogap]``            queue ``in<N>_<SEG>.hex`` on input N, for
+                                   every input, and go on at once; with
+                                   ``nogap`` these words are offered without
+                                   gaps
+   ``wait_fed``                    wait until every queued single word was
+                                   taken
+   ``wait_cycles N``               wait N cycles
+   ``expect SEG``                  append ``prompt_<SEG>.hex`` and
+                                   ``delayed_<SEG>.hex`` to the expected lists
+   ``expect_done LIMIT``           wait until both lists were received, error
+                                   after LIMIT cycles
+   ``stall PROMPT DELAYED``        percent of cycles with tready low on each
+                                   output (100 holds it low)
+   ``reset N``                     hold ``aresetn`` low for N cycles, drop
+                                   every queued single word and what is left
+                                   of both lists, release it and wait 2 cycles
+   ``deposit K VALUE``             write VALUE (48 bits) into counter K
+   ``measure_start``               start counting single words taken and
+                                   cycles
+   ``measure_stop MIN``            print words taken a cycle since
+                                   ``measure_start``, error below MIN (a
+                                   decimal such as 0.95)
+   ``end``                         expect both lists received, wait 64 cycles
+                                   for stray words and finish
+   =============================== =============================================
+
+Input files hold one 16-digit word a line. A missing or empty file means no
+words, and a file for an input that the sorter does not have is an error
+unless it is empty. Expected files hold one 32-digit word a line, and a
+missing one means no words and prints a note. Each sink compares every word
+it takes with the head of its list, and a word beyond the list is an error.
+
+Counters are read with ``read`` commands, the low word first and then the
+high word, as the latch rule of the counters requires. A word taken on the
+edge at which ``aresetn`` falls is still compared, because the lists and
+queues are dropped only just before the release. What a sink took before a
+reset was compared in order, so it is a prefix of its list.
+
+5.3 Running
+-----------
+
+The testbench is compiled after ``rtl/sorter.f`` with
+``dv/sorter/tb_sorter.f``. The top parameters default to INPUTS = 4,
+MULT_MAX = 4 and OPENER_DEPTH = 32, and the defines ``AO_TB_INPUTS``,
+``AO_TB_MULT_MAX`` and ``AO_TB_OPENER_DEPTH`` override them. The testbench
+holds ``aresetn`` low for 8 cycles at the start and runs the script from the
+second cycle after the release.
+
+The runner's test kind ``sorter`` writes the case named by ``case=`` with the
+command of section 5.2 on the test's seed and runs it, for example:
+
+.. code-block:: text
+
+   make sim-test ONLY=sorter_smoke
+
+A sorter test takes the settings of the kernel's tests (``defines=``,
+``plusargs=``, ``seed=`` and ``init=random``), and its random start state is
+taken in ``ao_sorter``. The run-time options below add to the kernel's.
+
+.. table:: Sorter run-time options
+
+   ======================== ============ ==========================================
+   Option                   Default      Meaning
+   ======================== ============ ==========================================
+   ``+case=DIR/script.txt`` (required)   script, data files in DIR
+   ``+seed=N``              simulator's  seed of the random gaps and stalls
+   ``+max_cycles=N``        5000000      watchdog limit in clock cycles
+   ``+gap_pct=N``           20           percent of cycles with a tvalid gap
+   ``+stall_pct=N``         20           percent of cycles with tready low
+   ======================== ============ ==========================================
+
+A run ends as a kernel run does, with ``N passed, N failed`` and ``TEST
+PASSED`` or ``TEST FAILED``. It fails on any error, on a failed port
+assertion, on a script or data file that cannot be read or parsed, on a script
+without ``end``, when the watchdog expires, and when no check ran.
