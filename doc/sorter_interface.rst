@@ -253,10 +253,22 @@ dropped uncounted, because it carries no single. Elements of an input that
 has never been quiet are never late, because their times never go back (a
 resynchronization to an earlier time excepted, section 5.2).
 
+A late element still clears the quiet mark and the timer of its input, but
+it is not taken from its side, so the last time of that side (section 5.3)
+stays as it was.
+
+When every input has stopped sending while RUN is one, the merge still holds
+the element with the largest key, so it waits on the inputs one after
+another. Each input is marked quiet once, in any order, until the merge holds
+nothing. The input whose last element has the largest key is never waited on
+and is never marked.
+
 Timeouts depend on cycles. A directed case that causes one must therefore
-leave the merge idle and waiting long enough that the timeout has certainly
-happened before the dead input sends again, and random cases keep TIMEOUT
-above every gap that they make.
+leave the merge idle and waiting long enough that every timeout above has
+certainly happened before a quiet input sends again. The quiet input must
+then be the only one sending until its first element that is not late, so
+that its late drops do not depend on cycles. Random cases keep TIMEOUT above
+every gap that they make.
 
 5.5 Balance
 -----------
@@ -419,8 +431,9 @@ mid-stream loses and adds nothing, and causes no timeout, because the timers
 hold while RUN is zero.
 
 CTRL.FLUSH (write one to set) ends an acquisition and is taken only while RUN
-is zero. While FLUSH is pending, every input returns to its unseeded state and
-clears its quiet mark. Once the inputs hold nothing, the merge emits its
+is zero. While FLUSH is pending, every input returns to its unseeded state,
+clears its quiet mark and its timeout timer, and ends its run of order
+failures (section 5.2). Once the inputs hold nothing, the merge emits its
 remaining heads as if every input had sent a time word later than any other,
 and then one END element. END closes the open prompt group and every pending
 delayed interval, drains every FIFO and pair former to the outputs, and
@@ -457,7 +470,9 @@ STICKY.CONFIG_ERROR. The writes below are refused.
    unmapped address               always (reads also answer SLVERR with zero data)
    ============================== ================================================================
 
-A write of CTRL with RUN = 0 is always taken. Writes to read-only registers
+The conditions are those before the write, and a CTRL write that fails
+one of them is refused as a whole. A write of CTRL with RUN = 0 is always
+taken. Writes to read-only registers
 and counters are ignored and answer OKAY. The block is empty when every input,
 node, window, queue, FIFO, pair former and formatter holds nothing, which
 includes an open prompt group. After a run without FLUSH the block is
@@ -502,7 +517,7 @@ by the events below and cleared by writing one to them.
    0     FLUSH_DONE     a FLUSH that has ended
    1     TIMEOUT        any input marked quiet
    2     LATE           any late single dropped
-   3     SATURATED      any counter reaching 2^48 - 1
+   3     SATURATED      an increment that brings a counter to 2^48 - 1
    4     CONFIG_ERROR   any refused write (section 8.3)
    ===== ============== ==========================================================
 
