@@ -471,8 +471,8 @@ STICKY.CONFIG_ERROR. The writes below are refused.
    ============================== ================================================================
 
 The conditions are those before the write, and a CTRL write that fails
-one of them is refused as a whole. A write of CTRL with RUN = 0 is always
-taken. Writes to read-only registers
+one of them is refused as a whole. A CTRL write with RUN = 0 and neither
+FLUSH nor COUNTER_CLEAR set is always taken. Writes to read-only registers
 and counters are ignored and answer OKAY. The block is empty when every input,
 node, window, queue, FIFO, pair former and formatter holds nothing, which
 includes an open prompt group. After a run without FLUSH the block is
