@@ -873,15 +873,13 @@ module tb_regs_control #(
             "write or read lost");
       check(read_edge == handshake + offset && write_edge == handshake,
             "read or write not taken on the planned edge");
+      // Old value up to the write's edge, the new one from the next edge
       if (offset <= 0)
         check(data == 32'h55, $sformatf(
               "read %0d edges from the write gave %08h, expected the old value", offset, data));
-      else if (offset > write_latency)
+      else
         check(data == 32'h2A, $sformatf(
               "read %0d edges after the write gave %08h, expected the new value", offset, data));
-      else
-        check(data == 32'h55 || data == 32'h2A, $sformatf(
-              "read %0d edges after the write gave %08h", offset, data));
       $display("tb_regs_control: read %0d edges from the write returns %08h", offset, data);
     end
     wr(AO_REG_IRQ_ENABLE, 32'h0);
