@@ -16,8 +16,8 @@ TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
 SORTER_FILES = ["rtl/sorter.f", "dv/sorter/tb_sorter.f"]
 CASE_KINDS = {"case": "ao_model.gen_case", "sorter": "ao_model.sorter.gen_case"}
 SENS_FILES = "rtl/sens.f"
-MACRO_FILES = ["dv/macros/fakeregfile_128x64.v", "dv/macros/fakeregfile_64x64.v",
-               "dv/macros/fakeregfile_32x46.v"]
+MACRO_FILES = ["dv/macros/ao_regfile_model.v", "dv/macros/fakeregfile_128x64.v",
+               "dv/macros/fakeregfile_64x64.v", "dv/macros/fakeregfile_32x46.v"]
 TIMEOUT_S = 1800
 
 
