@@ -339,6 +339,9 @@ forwarding compares rows, so an increment that follows one to either word of
 its row takes the row from that result. A register-file row that is read on
 the edge that writes it returns undefined data, in the unwritten columns too,
 and the row organization makes every such read one that forwarding replaces.
+The RAM wrapper is read with two words a row (WORDS = 2), so the addressed
+word of an increment or a direct read arrives in the low half and its
+neighbour in the high half.
 Direct writes keep a 32-bit mask on their half of the row. ``rmw_inc_pulse`` and
 ``rmw_sat_pulse`` follow the write by one cycle, and ``rmw_idle`` stays low
 until they have been issued. The ports are listed below.
@@ -422,11 +425,16 @@ at most 14 x 14 bits, one stage for the pieces and one for their sum.
 6 RAM wrapper
 =============
 
-``ao_ram_1r1w`` has parameters WIDTH, DEPTH and LATENCY (1 or 2) and ports
-``ram_rd_en``, ``ram_rd_addr``, ``ram_rd_data``, ``ram_wr_en``,
-``ram_wr_addr``, ``ram_wr_data`` and ``ram_wr_mask`` (one bit per data bit).
-Read data appears LATENCY cycles after ``ram_rd_en`` and holds until the next
-read. Arrays of 4,096 bits or less are flops. Larger arrays are tiled from
+``ao_ram_1r1w`` has parameters WIDTH, DEPTH, LATENCY (1 or 2) and WORDS
+(a power of two, 1 by default) and ports ``ram_rd_en``, ``ram_rd_addr``,
+``ram_rd_data``, ``ram_wr_en``, ``ram_wr_addr``, ``ram_wr_data`` and
+``ram_wr_mask`` (one bit per data bit). Read data appears LATENCY cycles after
+``ram_rd_en`` and holds until the next read. With WORDS above 1 a row holds
+WORDS words, and the read address carries the word below the row address.
+The read port then returns the row rotated so that the addressed word is in
+the low bits and the following words sit above it. The wrapper holds this
+select beside its own tile and slot selects, so its user keeps no held
+select. Writes always address rows. Arrays of 4,096 bits or less are flops. Larger arrays are tiled from
 the PDK's 1R1W register-file macros when ``AO_USE_MACROS`` is defined, and
 are a behavioral array otherwise. Words narrower than 64 bits are packed
 into a macro row (two 32-bit or four 16-bit words).

@@ -5,12 +5,14 @@ module ao_ram_1r1w #(
     parameter integer WIDTH   = 16,
     parameter integer DEPTH   = 1024,
     parameter integer LATENCY = 1,
-    // derived, leave at its default
-    parameter integer ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter integer WORDS   = 1,
+    // derived, leave at their defaults
+    parameter integer ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter integer RD_AW   = ADDR_W + $clog2(WORDS)
 ) (
     input  wire              clk,
     input  wire              ram_rd_en,
-    input  wire [ADDR_W-1:0] ram_rd_addr,
+    input  wire [ RD_AW-1:0] ram_rd_addr,
     output wire [ WIDTH-1:0] ram_rd_data,
     input  wire              ram_wr_en,
     input  wire [ADDR_W-1:0] ram_wr_addr,
@@ -22,6 +24,11 @@ module ao_ram_1r1w #(
   // Geometry
   // ===========================================================================
   localparam [ADDR_W:0] DEPTH_END = DEPTH[ADDR_W:0];
+
+  // Word select of the read port, below the row address
+  localparam integer WORD_SEL_W = RD_AW - ADDR_W;
+  localparam integer WORD_BITS = WIDTH / WORDS;
+  localparam integer SEL_BITS = (WORD_SEL_W > 0) ? WORD_SEL_W : 1;
 
 `ifdef AO_USE_MACROS
   localparam integer FLOP_BITS_MAX = 4096;
@@ -45,7 +52,24 @@ module ao_ram_1r1w #(
   localparam integer TILE_W = (TILES > 1) ? $clog2(TILES) : 1;
   localparam integer ROW_AW = ADDR_W + MACRO_ROW_W;
 
+  wire [ADDR_W-1:0] rd_row_addr = ram_rd_addr[RD_AW-1-:ADDR_W];
+  wire [SEL_BITS-1:0] rd_word_sel;
   wire [WIDTH-1:0] rd_word_mux;
+
+  // Row rotated so that the selected word sits in the low bits
+  function automatic [WIDTH-1:0] rotate_row;
+    input [WIDTH-1:0] row;
+    input [SEL_BITS-1:0] sel;
+    integer word;
+    begin
+      rotate_row = row;
+      for (word = 1; word < WORDS; word = word + 1) begin
+        if (sel == word[SEL_BITS-1:0]) begin
+          rotate_row = (row >> (word * WORD_BITS)) | (row << (WIDTH - word * WORD_BITS));
+        end
+      end
+    end
+  endfunction
 
   // ===========================================================================
   // Parameter checks
@@ -55,6 +79,17 @@ module ao_ram_1r1w #(
   generate
     if ((LATENCY != 1) && (LATENCY != 2)) begin : g_bad_latency
       ao_ram_1r1w_latency_must_be_1_or_2 u_stop ();
+    end
+    if ((WORDS < 1) || (WORDS * WORD_BITS != WIDTH) || ((1 << WORD_SEL_W) != WORDS)) begin : g_bad_words
+      ao_ram_1r1w_words_must_split_the_row u_stop ();
+    end
+  endgenerate
+
+  generate
+    if (WORD_SEL_W > 0) begin : g_word_sel
+      assign rd_word_sel = ram_rd_addr[WORD_SEL_W-1:0];
+    end else begin : g_no_word_sel
+      assign rd_word_sel = 1'b0;
     end
   endgenerate
 
@@ -77,7 +112,8 @@ module ao_ram_1r1w #(
         // An address past the last word reads zero, so a depth that is not a
         // power of two has a defined result.
         if (ram_rd_en) begin
-          rd_word_s1 <= ({1'b0, ram_rd_addr} < DEPTH_END) ? array_q[ram_rd_addr] : {WIDTH{1'b0}};
+          rd_word_s1 <= ({1'b0, rd_row_addr} < DEPTH_END) ?
+              rotate_row(array_q[rd_row_addr], rd_word_sel) : {WIDTH{1'b0}};
         end
       end
 
@@ -89,7 +125,7 @@ module ao_ram_1r1w #(
       // =======================================================================
       // Only the tile and slot fields of the row index are used.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [ROW_AW-1:0] rd_row = {{MACRO_ROW_W{1'b0}}, ram_rd_addr} >> PACK_W;
+      wire [ROW_AW-1:0] rd_row = {{MACRO_ROW_W{1'b0}}, rd_row_addr} >> PACK_W;
       wire [ROW_AW-1:0] wr_row = {{MACRO_ROW_W{1'b0}}, ram_wr_addr} >> PACK_W;
       /* verilator lint_on UNUSEDSIGNAL */
 
@@ -102,6 +138,7 @@ module ao_ram_1r1w #(
 
       reg [TILE_W-1:0] rd_tile_s1;
       reg [SLOT_W-1:0] rd_slot_s1;
+      reg [SEL_BITS-1:0] rd_word_sel_s1;
 
       wire [ROW_BITS-1:0] wr_row_data;
       wire [ROW_BITS-1:0] wr_row_mask;
@@ -114,7 +151,7 @@ module ao_ram_1r1w #(
 
       // Slot of the word within its row
       if (PACK_W > 0) begin : g_slot
-        assign rd_slot = ram_rd_addr[SLOT_W-1:0];
+        assign rd_slot = rd_row_addr[SLOT_W-1:0];
         assign wr_slot = ram_wr_addr[SLOT_W-1:0];
       end else begin : g_no_slot
         assign rd_slot = 1'b0;
@@ -155,14 +192,15 @@ module ao_ram_1r1w #(
       // Read select, held until the next read
       always @(posedge clk) begin
         if (ram_rd_en) begin
-          rd_tile_s1 <= rd_tile;
-          rd_slot_s1 <= rd_slot;
+          rd_tile_s1     <= rd_tile;
+          rd_slot_s1     <= rd_slot;
+          rd_word_sel_s1 <= rd_word_sel;
         end
       end
 
       // Read mux tree
       assign rd_row_data = rd_rows[rd_tile_s1*ROW_BITS+:ROW_BITS];
-      assign rd_word_mux = rd_row_data[rd_slot_s1*WIDTH+:WIDTH];
+      assign rd_word_mux = rotate_row(rd_row_data[rd_slot_s1*WIDTH+:WIDTH], rd_word_sel_s1);
     end
   endgenerate
 

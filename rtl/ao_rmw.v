@@ -134,6 +134,7 @@ module ao_rmw #(
   localparam integer LAST = PIPE - 1;
   localparam integer AHEAD = LAST - 1;
 
+  // The RAM row arrives with the increment's own word in its low half.
   wire    [  ROW_W-1:0] rmw_ram_row;
   wire    [SOURCES-1:0] rmw_fwd_ahead = rmw_sel_s[AHEAD*SOURCES+:SOURCES];
   wire    [SOURCES-1:0] rmw_fwd_add = rmw_sel_s[LAST*SOURCES+:SOURCES];
@@ -141,15 +142,15 @@ module ao_rmw #(
   wire                  rmw_half_ahead = rmw_addr_s[AHEAD*BANK_AW];
   wire                  rmw_half_last = rmw_addr_s[LAST*BANK_AW];
   reg     [  ROW_W-1:0] rmw_pick;
+  wire    [  ROW_W-1:0] rmw_pick_ram = {ROW_W{rmw_fwd_ahead[SOURCES-1]}} & rmw_ram_row;
   reg     [  ACC_W-1:0] rmw_pick_q;
   reg     [  ACC_W-1:0] rmw_keep_q;
   reg                   rmw_same_half_q;
   integer               fk;
 
-  // Entry k one cycle ahead is entry k - 1 now, and the RAM row is on the
-  // read port now.
+  // Entry k one cycle ahead is entry k - 1 now.
   always @* begin
-    rmw_pick = {ROW_W{rmw_fwd_ahead[SOURCES-1]}} & rmw_ram_row;
+    rmw_pick = {ROW_W{1'b0}};
     for (fk = 1; fk < HISTORY; fk = fk + 1) begin
       rmw_pick = rmw_pick | ({ROW_W{rmw_fwd_ahead[fk]}} & rmw_hist_all[(fk-1)*ROW_W+:ROW_W]);
     end
@@ -158,8 +159,10 @@ module ao_rmw #(
   // The increment one stage ahead is in wb when this one adds, so whether
   // the two share a word is known a cycle early.
   always @(posedge clk) begin
-    rmw_pick_q      <= rmw_half_ahead ? rmw_pick[ACC_W+:ACC_W] : rmw_pick[0+:ACC_W];
-    rmw_keep_q      <= rmw_half_ahead ? rmw_pick[0+:ACC_W] : rmw_pick[ACC_W+:ACC_W];
+    rmw_pick_q      <= rmw_pick_ram[0+:ACC_W]
+                     | (rmw_half_ahead ? rmw_pick[ACC_W+:ACC_W] : rmw_pick[0+:ACC_W]);
+    rmw_keep_q      <= rmw_pick_ram[ACC_W+:ACC_W]
+                     | (rmw_half_ahead ? rmw_pick[0+:ACC_W] : rmw_pick[ACC_W+:ACC_W]);
     rmw_same_half_q <= rmw_half_ahead == rmw_half_last;
   end
 
@@ -224,18 +227,18 @@ module ao_rmw #(
   // Bank RAM, two words a row
   // ---------------------------------------------------------------------------
   wire             ram_rd_en = dir_sel ? dir_rd_en : rmw_valid_s0;
-  wire             ram_rd_half = dir_sel ? dir_rd_addr[0] : rmw_addr_s0[0];
   wire [ACC_W-1:0] dir_mask_low = dir_wr_addr[0] ? {ACC_W{1'b0}} : dir_wr_mask;
   wire [ACC_W-1:0] dir_mask_high = dir_wr_addr[0] ? dir_wr_mask : {ACC_W{1'b0}};
 
   ao_ram_1r1w #(
       .WIDTH  (ROW_W),
       .DEPTH  (ROW_DEPTH),
-      .LATENCY(RAM_LATENCY)
+      .LATENCY(RAM_LATENCY),
+      .WORDS  (2)
   ) u_ram (
       .clk        (clk),
       .ram_rd_en  (ram_rd_en),
-      .ram_rd_addr(dir_sel ? dir_rd_addr[BANK_AW-1:1] : rmw_row_s0),
+      .ram_rd_addr(dir_sel ? dir_rd_addr : rmw_addr_s0),
       .ram_rd_data(rmw_ram_row),
       .ram_wr_en  (dir_sel ? dir_wr_en : rmw_valid_wb),
       .ram_wr_addr(dir_sel ? dir_wr_addr[BANK_AW-1:1] : rmw_addr_wb[BANK_AW-1:1]),
@@ -243,27 +246,6 @@ module ao_rmw #(
       .ram_wr_mask(dir_sel ? {dir_mask_high, dir_mask_low} : ROW_MAX)
   );
 
-  // Word select of the read port, held like the RAM's own read select
-  reg ram_rd_half_s1;
-
-  always @(posedge clk) begin
-    if (ram_rd_en) begin
-      ram_rd_half_s1 <= ram_rd_half;
-    end
-  end
-
-  generate
-    if (RAM_LATENCY == 2) begin : g_half_latency2
-      reg ram_rd_half_s2;
-
-      always @(posedge clk) begin
-        ram_rd_half_s2 <= ram_rd_half_s1;
-      end
-
-      assign rmw_rd_data = ram_rd_half_s2 ? rmw_ram_row[ACC_W+:ACC_W] : rmw_ram_row[0+:ACC_W];
-    end else begin : g_half_latency1
-      assign rmw_rd_data = ram_rd_half_s1 ? rmw_ram_row[ACC_W+:ACC_W] : rmw_ram_row[0+:ACC_W];
-    end
-  endgenerate
+  assign rmw_rd_data = rmw_ram_row[0+:ACC_W];
 
 endmodule
