@@ -29,6 +29,7 @@ class Session:
         self.expects = []
         self.expect_start = None
         self.fed_words = [0] * self.inputs
+        self.deposited = False
         self.summary = dict(name=desc["name"], inputs=self.inputs, feeds=0,
                             words_fed=0, prompt_words=0, delayed_words=0)
 
@@ -58,6 +59,10 @@ class Session:
             raise CaseError("write %03x %08x answers %d, the case wants %d"
                             % (addr, data, resp, expect))
         self.emit("write", "%03x" % addr, "%08x" % (data & 0xFFFFFFFF), resp)
+        if addr == fd.REG["CTRL"] and data & fd.CTRL_COUNTER_CLEAR \
+                and resp == fd.OKAY:
+            self.fed_words = [0] * self.inputs
+            self.deposited = False
         return resp
 
     def read(self, reg, mask=0xFFFFFFFF):
@@ -87,6 +92,7 @@ class Session:
 
     def deposit(self, k, value):
         self.model.deposit(k, value)
+        self.deposited = True
         self.emit("deposit", k, "%012x" % (value & fd.COUNTER_MAX))
 
     # -------------------------------------------------------------------------
@@ -189,6 +195,8 @@ class Session:
             shadow.flush()
             self.close_expect((shadow.prompt_out[p0:], shadow.delayed_out[d0:]))
         self.model.reset()
+        self.fed_words = [0] * self.inputs
+        self.deposited = False
         self.emit("reset", int(cycles))
 
     # -------------------------------------------------------------------------

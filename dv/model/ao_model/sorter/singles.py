@@ -227,6 +227,8 @@ def fault_word(rng, kind, last_time, regs):
         return fd.single_word(ring, index, energy, last_time,
                               kind=int(rng.integers(2, 4)))
     if kind == "RANGE":
+        if regs["RING_COUNT"] >= 128 and regs["CRYSTALS_PER_RING"] >= 1024:
+            raise ValueError("no crystal is out of range at full rings and crystals")
         if regs["RING_COUNT"] < 128 and (regs["CRYSTALS_PER_RING"] >= 1024
                                          or rng.uniform() < 0.5):
             ring = int(rng.integers(regs["RING_COUNT"], 128))
