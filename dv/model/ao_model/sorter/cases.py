@@ -242,7 +242,8 @@ def build_long_random(session, desc):
         session.stall(int(rng.integers(0, 60)), int(rng.integers(0, 60)))
         _, streams, _ = generated_streams(
             session, desc, start=int(rng.integers(0, fd.TIME_MOD)),
-            rate=float(rng.uniform(60e6, 200e6)))
+            rate=float(rng.uniform(60e6, 200e6)),
+            heartbeat=int(rng.integers(600, 6000)))
         session.expect()
         session.run()
         for piece in cut(streams, int(rng.integers(2, 5)), rng):
