@@ -257,11 +257,15 @@ A late element still clears the quiet mark and the timer of its input, but
 it is not taken from its side, so the last time of that side (section 5.3)
 stays as it was.
 
-When every input has stopped sending while RUN is one, the merge still holds
-the element with the largest key, so it waits on the inputs one after
-another. Each input is marked quiet once, in any order, until the merge holds
-nothing. The input whose last element has the largest key is never waited on
-and is never marked.
+A node waits on an input only through the empty side that keeps it from
+emitting, down to the input that side is waiting for, or to every input below
+it that is empty and not quiet. When every input has stopped sending while
+RUN is one, the merge still holds the element with the largest key, so it
+waits on the inputs one after another. Every input but one is then marked
+quiet exactly once, in an order that depends on cycles, and the merge ends up
+holding nothing. The input left unmarked is the one whose last element has
+the largest key, because the merge never waits on it. An input that has sent
+nothing since reset or FLUSH counts as the smallest.
 
 Timeouts depend on cycles. A directed case that causes one must therefore
 leave the merge idle and waiting long enough that every timeout above has
