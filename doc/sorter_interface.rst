@@ -336,8 +336,9 @@ the element before it.
 
 While MARK_SHIFT is not zero, the prompt window keeps the mark period index
 B = floor(T48 / 2^MARK_SHIFT) of the last opener that it marked. The first
-opener after reset, after FLUSH or after RUN is set with a new MARK_SHIFT
-seeds B without a mark. Every later opener whose index differs from B writes
+opener after reset, after FLUSH, or after MARK_SHIFT has been written with a
+value other than the one in force when B was seeded, seeds B without a mark.
+Writing MARK_SHIFT with its current value keeps B. Every later opener whose index differs from B writes
 one time mark carrying B_new x 2^MARK_SHIFT into the prompt group stream
 ahead of its own group, and B takes B_new. A mark therefore follows every
 prompt whose opener is earlier and precedes every later one, and one mark is
