@@ -4,6 +4,7 @@ rtl/ao_ram_1r1w.v
 rtl/ao_sorter_input.v
 rtl/ao_sorter_merge_node.v
 rtl/ao_sorter_merge.v
+rtl/ao_sorter_queue.v
 rtl/ao_sorter_window.v
 rtl/ao_sorter_delayed.v
 rtl/ao_sorter_pair.v
