@@ -64,6 +64,7 @@ module ao_rmw_checker #(
   logic [ACC_W-1:0] expected;
   logic             word_known;
   logic             data_ok;
+  logic             data_ok_q;
   logic             sat_check;
   logic             sat_expected;
   logic             sat_check_q;
@@ -87,12 +88,17 @@ module ao_rmw_checker #(
     sat_expected = (shadow[rmw_addr_wb] != ACC_MAX) && (expected == ACC_MAX);
   end
 
-  // The saturation pulse follows its write-back by one cycle.
+  // Compares that read the shadow arrays are registered and asserted a cycle
+  // late, because a property that reads a value computed from an array makes
+  // the simulator copy the whole array every cycle. The saturation pulse
+  // follows its write-back by one cycle anyway.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      data_ok_q      <= 1'b1;
       sat_check_q    <= 1'b0;
       sat_expected_q <= 1'b0;
     end else begin
+      data_ok_q      <= data_ok;
       sat_check_q    <= sat_check;
       sat_expected_q <= sat_expected;
     end
@@ -108,21 +114,28 @@ module ao_rmw_checker #(
   end
 
   // A write-back writes its whole row, so the other word of the row must be
-  // written as it last was. The compare is taken outside the property,
-  // because a property that reads the shadow arrays makes the simulator
-  // sample both arrays every cycle.
+  // written as it last was.
   logic neighbour_ok;
+  logic neighbour_ok_q;
 
   always_comb begin
     neighbour_ok = dir_sel || !rmw_valid_wb || known[rmw_addr_wb^1] != ACC_MAX
         || rmw_other_wb == shadow[rmw_addr_wb^1];
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      neighbour_ok_q <= 1'b1;
+    end else begin
+      neighbour_ok_q <= neighbour_ok;
+    end
+  end
+
   a_neighbour_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) neighbour_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) neighbour_ok_q);
 
   a_sum_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) data_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) data_ok_q);
 
   a_sat_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
