@@ -34,8 +34,10 @@ def test_structured_phantom(tmp_path):
     assert summary["image_rms_relative"] < 1e-3
 
 
-CASES = sorted((pathlib.Path(__file__).resolve().parents[2] / "tests" /
-                "cases").glob("*.json"))
+# sorter cases have their own writer and test
+CASES = sorted(p for p in (pathlib.Path(__file__).resolve().parents[2] / "tests" /
+                           "cases").glob("*.json")
+               if not p.stem.startswith("sorter_"))
 
 
 def check_script(tmp_path):
