@@ -185,3 +185,20 @@ def test_counter_saturates_and_sets_sticky():
                + [[tick(9000)]] * 3)
     assert model.counters[fd.GC["WINDOW_SINGLES"]] == fd.COUNTER_MAX
     assert model.sticky & fd.STICKY_SATURATED
+
+
+def test_mark_shift_write_reseeds_only_with_a_new_value():
+    marks = []
+    for value in (10, 11):
+        model = running(MARK_SHIFT=10, TIMEOUT=50)
+        model.feed([[single(0, 1, 511, 100), tick(9000)], [tick(9000)],
+                    [tick(9000)], [tick(9100)]])
+        model.idle()
+        model.write(fd.REG["CTRL"], 0)
+        assert model.empty()
+        assert model.write(fd.REG["MARK_SHIFT"], value) == fd.OKAY
+        model.write(fd.REG["CTRL"], fd.CTRL_RUN)
+        model.feed([[], [], [], [single(0, 2, 511, 20000), tick(30000)]])
+        finish(model)
+        marks.append(model.counters[fd.GC["TIME_MARKS"]])
+    assert marks == [1, 0]

@@ -83,6 +83,7 @@ class Sorter:
         self.seq = [0, 0]
         self.ports = [Input(n) for n in range(self.inputs)]
         self.mark_seeded = False
+        self.mark_shift = 0
         self.mark_index = 0
         self.max_queue = 0
         self._clear_stream()
@@ -185,7 +186,7 @@ class Sorter:
             if name == "POLICY" and value == 3:
                 return self.refuse()
             self.reg[name] = value
-            if name == "MARK_SHIFT":
+            if name == "MARK_SHIFT" and value != self.mark_shift:
                 self.mark_seeded = False
             return fd.OKAY
         if addr in (fd.REG["ID"], fd.REG["VERSION"], fd.REG["HW_CONFIG"],
@@ -435,6 +436,7 @@ class Sorter:
             index = time48 >> shift
             if not self.mark_seeded:
                 self.mark_seeded = True
+                self.mark_shift = shift
             elif index != self.mark_index:
                 self._write_prompt(wd.time_marker((index << shift) & fd.TIME48_MASK))
                 self.count(fd.GC["TIME_MARKS"])
