@@ -38,3 +38,19 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_recip.v" -match "*'check_sum'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_recip.v" -match "*'scale_sum'*"
 // The lowest estimate bit falls off the mantissa.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_recip.v" -match "*'est_shifted'*"
+
+// -----------------------------------------------------------------------------
+// Sorter merge node: leaf-only inputs
+// -----------------------------------------------------------------------------
+// Only leaf nodes judge late heads, so inner nodes leave the quiet marks and
+// the head keys unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_sorter_merge_node.v" -match "*'side_mark'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_sorter_merge_node.v" -match "*'nd_head_key'*"
+// A key takes the time and input index of an element and leaves the rest.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_sorter_merge_node.v" -match "*'elem'*"
+
+// -----------------------------------------------------------------------------
+// Sorter shared header
+// -----------------------------------------------------------------------------
+// The top includes the shared header, of which it reads a few constants.
+lint_off -rule UNUSEDPARAM -file "*rtl/ao_sorter.v"
