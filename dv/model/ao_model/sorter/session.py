@@ -24,13 +24,17 @@ class Session:
                             desc.get("opener_depth", 32))
         self.rng = np.random.default_rng(desc.get("seed", 1))
         os.makedirs(outdir, exist_ok=True)
-        self.lines = ["# sorter case %s, %d inputs" % (desc["name"], self.inputs)]
+        self.lines = ["# sorter case %s, INPUTS %d, MULT_MAX %d, OPENER_DEPTH %d"
+                      % (desc["name"], self.inputs, self.model.mult_max,
+                         self.model.opener_depth)]
         self.feeds = 0
         self.expects = []
         self.expect_start = None
         self.fed_words = [0] * self.inputs
         self.deposited = False
-        self.summary = dict(name=desc["name"], inputs=self.inputs, feeds=0,
+        self.summary = dict(name=desc["name"], inputs=self.inputs,
+                            mult_max=self.model.mult_max,
+                            opener_depth=self.model.opener_depth, feeds=0,
                             words_fed=0, prompt_words=0, delayed_words=0)
 
     # -------------------------------------------------------------------------
