@@ -121,8 +121,9 @@ d(a, b) = (a - b) mod 2^27, read as a signed 27-bit number, and a is later
 than b when d(a, b) > 0. Any two times compared must therefore be within 2^26
 units of each other. The streams must meet this bound: at any moment, the
 times of the words that the inputs offer or hold, and of the elements held in
-the block, must lie within 2^26 - 1 units of each other, and DELAY + WINDOW +
-JUMP_MAX must stay below 2^26.
+the block, and of the last element that the merge emitted, must lie within
+2^26 - 1 units of each other, and DELAY + WINDOW + JUMP_MAX must stay below
+2^26.
 
 4.3 Output words
 ----------------
@@ -504,7 +505,7 @@ The outcomes below hold wherever requests meet on one resource.
    COUNTER_CLEAR or a configuration write while     refused (section 8.3)
    busy
    counter increment on the edge of a low-word read the read returns the value before or after it, either
-   register write and read of it on the same edge   the read returns the old value
+   register write and read of it on the same edge   the read returns the old value (section 10.1)
    reset in mid-stream                              section 3.1, and no transfer in the release cycle
    ================================================ =========================================================
 
@@ -533,8 +534,16 @@ by the events below and cleared by writing one to them.
 -----------------
 
 The registers are 32 bits wide at the addresses below. Bits not listed read
-zero and are ignored on write. Configuration registers take their value on
-the edge that completes the write.
+zero and are ignored on write, and address bits 1:0 are ignored. Byte strobes
+apply to every writable register: a byte whose strobe is low keeps its value,
+and its write-one bits (FLUSH, COUNTER_CLEAR and STICKY) are written as zero.
+
+A write takes effect on the edge one cycle after the later of its address and
+data transfers, and its response follows. A read samples the registers and
+counters on the edge one cycle after its address transfer. A read whose
+address is taken on the same edge as the later transfer of a write therefore
+returns the value before the write, and a read taken on any later edge
+returns the value after it.
 
 .. table:: Registers
 
