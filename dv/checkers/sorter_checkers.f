@@ -1,0 +1,6 @@
++incdir+rtl/include
+dv/checkers/ao_sorter_queue_checker.sv
+dv/checkers/ao_sorter_window_checker.sv
+dv/checkers/ao_sorter_delayed_checker.sv
+dv/checkers/ao_sorter_pair_checker.sv
+dv/checkers/ao_sorter_format_checker.sv
