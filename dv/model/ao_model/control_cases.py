@@ -39,6 +39,19 @@ def error_bursts(session, read_addr, write_addr, read_beats=7, write_beats=5):
     session.emit("mem_wr_err", "%x" % write_addr, write_beats)
 
 
+def drain_load(scanner, generator, count):
+    """Equal LORs through the image center, each as long as the image is wide.
+
+    Every lane steps the same voxels at once, so the lanes queue behind each
+    other on the same banks and the last records keep DRAIN busy for
+    hundreds of cycles after the marker leaves the dispatch.
+    """
+    ring = scanner.rings // 2
+    mult, add = generator.factors()
+    word = wd.event_word(ring, 0, ring, scanner.crystals // 2, 0, mult, add, gate=0)
+    return [word] * count
+
+
 def acc_pattern(session, beats):
     rng = session.rng
     values = [int(v) for v in rng.integers(1, 1 << 32, 8 * beats)]
@@ -159,7 +172,8 @@ def build_control_modes(session, desc):
     model.mem_write(tm.ACC_BASE, beats)
     session.emit("mem_wr", "%x" % tm.ACC_BASE, name)
     session.rd(tm.STATUS)
-    words = stream.numbered(generator.events(phantom, count))
+    words = stream.numbered(generator.events(phantom, count) +
+                            drain_load(scanner, generator, desc.get("drain_events", 48)))
     invsens = cs.subset_invsens_of(session, words, model.image)
     session.wr(tm.CTRL, 3)
     model.command_idle()
@@ -176,8 +190,10 @@ def build_control_modes(session, desc):
     session.emit("wait_events")
     session.emit("wait_state", STATE["DRAIN"])
     session.emit("wr", "%x" % tm.CTRL, "0")
-    session.comment("bursts in DRAIN or at the start of SWEEP")
+    session.comment("bursts in DRAIN, which the equal LORs still hold")
     error_bursts(session, 0x40, tm.ACC_BASE)
+    status_is(session, STATE["DRAIN"], STATE_MASK)
+    session.emit("rd", "%x" % tm.CTRL, "0", "1")
     session.emit("wait_state", STATE["SWEEP"])
     session.comment("long inverse sensitivity stall in SWEEP")
     error_bursts(session, tm.ACC_BASE + 0x100, 0x20)
