@@ -84,16 +84,12 @@ known issue and does not fail ``make test``.
    7    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
                                                       sixteen voxels a cycle, which is large for a sweep that
                                                       runs once per sensitivity image.
-   8    DRAIN is entered by polling                   ``top_control_modes`` reaches DRAIN by polling the state,
-                                                      so the host bursts and RUN clear aimed at DRAIN may land
-                                                      in the first cycles of SWEEP instead. Both states give the
-                                                      same outcome.
-   9    Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio unit
+   8    Four simultaneous ratio requests are rare     The cover point for all four lanes asking the ratio unit
                                                       in one cycle is reached by ``top_ratio_burst`` with its
                                                       fixed seed only. Records are dispatched about every second
                                                       cycle, so the four forward passes must end in the same
                                                       cycle.
-   10   Completion bound is layered                   The completion bound is proved in two layers. The pass
+   9    Completion bound is layered                   The completion bound is proved in two layers. The pass
                                                       engines are proved under a bounded full flag taken from
                                                       the arbiter's proved wait bound, and the abstract lane
                                                       then assumes that every image read returns within its
@@ -104,7 +100,7 @@ known issue and does not fail ``make test``.
                                                       forward-sum latencies in the lane harnesses and checker
                                                       are written as numbers, so a longer pipeline there must be
                                                       followed by hand.
-   11   Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
+   10   Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
                                                       read past its depth) are waived, because the faulted value
                                                       is never read. M126 (exponent of a zero normalize result
                                                       set to all ones) survives every test and is listed open.
@@ -117,27 +113,16 @@ known issue and does not fail ``make test``.
                                                       ``make formal``. ``ao_setup_recip`` has two mutants,
                                                       because it has only two distinct lines that a fault can be
                                                       drawn on.
-   12   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
+   11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
                                                       of 119) to keep CI short. ``make mutants-all`` runs the
                                                       whole table. Every row has been run, in batches, after the
                                                       last RTL change to its unit, but the whole table has not
                                                       been run in one go.
-   13   Strict macro models run in five cases         The register-file models in ``dv/macros`` give X for an
-                                                      unknown enable, address or clock and for a row read and
-                                                      written on one edge only when ``AO_MACRO_STRICT`` is
-                                                      defined, which five suite cases do (both RAM latencies,
-                                                      the sens build and two cases with 85% stream stalls). The
-                                                      other macro cases keep the lenient models, which return
-                                                      the old row.
-   14   Register unit bench accepts two values        The testbench's ``rw`` command expects the exact outcome
-                                                      of section 7.6 of the interface specification, but the
-                                                      register unit testbench still accepts either value for a
-                                                      read taken one to write-latency edges after the write.
-   15   Setup flop count                              The carried fields of the setup now sit in circular
+   12   Setup flop count                              The carried fields of the setup now sit in circular
                                                       buffers (5,847 flops against 9,215 for the delay lines),
                                                       but the multiplies cut into pieces added pipeline flops,
                                                       so the setup holds 19,653 flops against 20,152 before.
-   16   Throughput runs outside CI                    ``make throughput`` builds the full size in Verilator,
+   13   Throughput runs outside CI                    ``make throughput`` builds the full size in Verilator,
                                                       writes the 100,000-event case and runs it, and ``make
                                                       throughput-pnr`` took 4.7 minutes with four build jobs, so
                                                       CI runs neither.

@@ -72,7 +72,10 @@ ready stalls on the outputs, unless the table says otherwise.
                                   contents, fresh configuration and a full subset
    top_control_modes              RUN and CLEAR_ACC against open bursts, bursts and idle
                                   writes in CLEAR, DRAIN and SWEEP, RUN cleared in DRAIN and
-                                  in SWEEP, RUN and CLEAR_ACC in one write
+                                  in SWEEP, RUN and CLEAR_ACC in one write; 48 equal LORs
+                                  through the image center ahead of the marker keep the lanes
+                                  busy on the same banks, and STATUS still reads DRAIN after
+                                  the bursts and the RUN clear aimed at it
    top_control_edges              limited register values, register and host accesses right
                                   after reset, a CRC failure as the first word after reset
                                   and after RESYNC, FLUSH and RUN in one write before any
@@ -101,7 +104,9 @@ ready stalls on the outputs, unless the table says otherwise.
    unit_regs_control_s1           registers with the control unit: counter event against
                                   COUNTER_CLEAR, sticky set against W1C, RUN against the
                                   hardware clear, CLEAR_ACC and FLUSH written as the last is
-                                  taken, read with write, saturation by deposit, random
+                                  taken, a read taken two edges before to three edges after a
+                                  write with the exact value of section 7.6, saturation by
+                                  deposit, random
                                   traffic, reset in traffic and in a sweep, first access
                                   after reset
    unit_regs_control_s2           the same with random seed 2
@@ -115,20 +120,21 @@ ready stalls on the outputs, unless the table says otherwise.
                                   tags, stream gaps and image stalls redrawn for every part,
                                   accumulator read back at every RUN clear and image after
                                   every sweep, every counter, STICKY and irq compared
-   top_macros_lat1                top_smoke_4lane with the macro RAM wrapper and macro models
-   top_macros_lat2                top_smoke_4lane_lat2 with the macro RAM wrapper
-   top_sens_macros                top_sens with the macro RAM wrapper
+   top_macros_lat1                top_smoke_4lane with the macro RAM wrapper and macro models,
+                                  from a random two-state start (seed 5)
+   top_macros_lat2                top_smoke_4lane_lat2 with the macro RAM wrapper, from a
+                                  random two-state start (seed 6)
+   top_sens_macros                top_sens with the macro RAM wrapper, from a random
+                                  two-state start (seed 7)
    top_host_traffic               image and accumulator loads beside readbacks, write and read
                                   bursts over the same beats, AXI4-Lite writes beside reads
                                   with the old or new value checked by the read's edge,
                                   bursts and idle writes refused in RUN, burst order
    top_reset_first                a transfer on every port in the first cycle after a reset
                                   and after a background reset, no ready before it
-   top_macros_strict_lat1         top_macros_lat1 with the strict macro models, which turn
-                                  unknown enables and addresses and a row read and written on
-                                  one edge into X
-   top_macros_strict_lat2         top_macros_lat2 with the strict macro models
-   top_sens_macros_strict         top_sens_macros with the strict macro models
+   top_macros_strict_lat1         top_smoke_4lane with the macro RAM wrapper from reset
+   top_macros_strict_lat2         top_smoke_4lane_lat2 with the macro RAM wrapper from reset
+   top_sens_macros_strict         top_sens with the macro RAM wrapper from reset
    top_macros_strict_stall_lat1   top_macros_strict_lat1 with 85% stalls on the streams, so
                                   that the sweep's reads wait on its output buffer and meet
                                   its image writes

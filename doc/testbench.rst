@@ -129,15 +129,18 @@ of 2. A case run with another latency must expect it in HW_UNITS. With
 runner adds the macros' simulation models in ``dv/macros``. Both the
 simulator and Verilator 5 run it.
 
-By default the macro models read the old word when one row is read and
-written on one edge, and ignore an unknown enable or address. Defining
-``AO_MACRO_STRICT`` as well gives them the stricter behavior below, for the
-cases that the macro's Liberty leaves undefined. A write with an unknown
+The three macros (128 x 64, 64 x 64 and 32 x 46) share one model,
+``ao_regfile_model``, with WIDTH, DEPTH and ADDR_W as parameters. Each macro
+has a shell of its own that carries the name of its Liberty cell
+(``fakeregfile_128x64`` and so on), so the RTL and a netlist instantiate the
+shell, and every file list that names a shell must also name the model. The
+model follows the behavior below in every macro case, for the cases that the
+macro's Liberty leaves undefined. A write with an unknown
 enable or address corrupts only the bits whose mask is one or unknown
 (written bits), because a write changes no other bit. A read of a row
 written on the same edge returns X in every bit, whatever the mask.
 
-.. table:: Strict macro models
+.. table:: Macro model behavior
 
    ====================================== =========================================
    Condition at a rising clock edge       Result
