@@ -26,7 +26,7 @@ gls:
 	grep -v ao_accuracy_monitor $(GLS_SOURCE)/dv/tb/tb.f > $(GLS_DIR)/tb.f
 	cd $(GLS_SOURCE) && /usr/bin/time -f "gate-level wall time %e s" -o $(GLS_DIR)/time.txt \
 	  $(GLS_TOOL) -nospecify $(GLS_DIR)/ao_recon_netlist.v $(CURDIR)/syn/gls/ao_recon_gls.v \
-	  $(addprefix -v ,$(GLS_MODELS)) -v dv/macros/fakeregfile_128x64.v \
+	  $(addprefix -v ,$(GLS_MODELS)) -v dv/macros/fakeregfile_128x64.v -v dv/macros/ao_regfile_model.v \
 	  -f $(GLS_DIR)/tb.f --top tb_top --seed $(GLS_SEED) \
 	  +case=$(GLS_DIR)/cases/$(GLS_CASE)/script.txt > $(GLS_DIR)/sim.log 2>&1; \
 	  status=$$?; tail -n 5 $(GLS_DIR)/sim.log; cat $(GLS_DIR)/time.txt; \
