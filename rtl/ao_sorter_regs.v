@@ -492,9 +492,9 @@ module ao_sorter_regs #(
   // ---------------------------------------------------------------------------
   reg  rg_end_prompt_seen;
   reg  rg_end_delayed_seen;
-  reg  rg_counter_clear;
 
   wire rg_ctrl_apply;
+  wire rg_counter_clear;
   wire rg_flush_start;
   wire rg_flush_done;
 
@@ -528,14 +528,8 @@ module ao_sorter_regs #(
     end
   end
 
-  // The clear acts on the cycle after the write, like every register
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rg_counter_clear <= 1'b0;
-    end else begin
-      rg_counter_clear <= rg_ctrl_apply & rg_new_clear;
-    end
-  end
+  // The clear acts on the edge of the write, like every register
+  assign rg_counter_clear = rg_ctrl_apply & rg_new_clear;
 
   // ---------------------------------------------------------------------------
   // STICKY, IRQ_ENABLE and irq
