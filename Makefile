@@ -15,6 +15,8 @@ include dv/regress.mk
 PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 BUILDS := recon sens
+# The sorter is linted at every input count it takes
+SORTER_INPUTS := 2 4 8
 SIM_BUILD ?= build/sim
 
 VERILATOR_LINT = verilator --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt
@@ -28,12 +30,15 @@ SLANG_LINT     = slang --quiet -Irtl/include
 lint:
 	$(foreach b,$(BUILDS),$(VERILATOR_LINT) -f rtl/$(b).f --top-module ao_$(b) &&) true
 	$(foreach b,$(BUILDS),$(SLANG_LINT) -f rtl/$(b).f --top ao_$(b) &&) true
+	$(foreach n,$(SORTER_INPUTS),$(VERILATOR_LINT) -f rtl/sorter.f --top-module ao_sorter -GINPUTS=$(n) &&) true
+	$(foreach n,$(SORTER_INPUTS),$(SLANG_LINT) -f rtl/sorter.f --top ao_sorter -G INPUTS=$(n) &&) true
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
 # -----------------------------------------------------------------------------
 elab:
 	$(foreach b,$(BUILDS),$(call elab_top,ao_$(b),rtl/$(b).f) &&) true
+	$(call elab_top,ao_sorter,rtl/sorter.f)
 
 # -----------------------------------------------------------------------------
 # Tests
