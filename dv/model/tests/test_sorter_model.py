@@ -206,3 +206,11 @@ def test_counter_high_word_latch():
     assert model.read(0x400 + 28) == (fd.OKAY, 1)
     assert model.read(0x400 + 24) == (fd.OKAY, 0)
     assert model.read(0x400 + 28) == (fd.OKAY, 2)
+
+
+def test_address_bits_1_0_are_ignored():
+    model = Sorter()
+    assert model.read(0x002) == (fd.OKAY, fd.ID_VALUE)
+    assert model.write(0x023, 0x55) == fd.OKAY
+    assert model.reg["WINDOW"] == 0x55
+    assert model.read(0x01D) == (fd.SLVERR, 0)

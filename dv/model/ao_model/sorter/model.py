@@ -169,6 +169,7 @@ class Sorter:
         return fd.SLVERR
 
     def write(self, addr, data):
+        addr &= 0xFFC
         data &= 0xFFFFFFFF
         if addr == fd.REG["CTRL"]:
             return self._write_ctrl(data)
@@ -215,7 +216,7 @@ class Sorter:
         return fd.OKAY
 
     def _counter_address(self, addr):
-        if addr < fd.COUNTER_BASE or addr & 3:
+        if addr < fd.COUNTER_BASE:
             return None
         k, high = divmod(addr - fd.COUNTER_BASE, 8)
         if not fd.counter_mapped(k, self.inputs):
@@ -223,6 +224,7 @@ class Sorter:
         return k, high == 4
 
     def read(self, addr):
+        addr &= 0xFFC
         value = None
         if addr == fd.REG["ID"]:
             value = fd.ID_VALUE
