@@ -20,6 +20,7 @@ import run_tests  # noqa: E402
 COVER_FILES = {
     "tb_top": ["dv/coverage/ao_cover.sv", "dv/coverage/ao_rmw_cover.sv"],
     "tb_rmw": ["dv/coverage/ao_rmw_cover.sv"],
+    "tb_sorter": ["dv/coverage/ao_sorter_cover.sv"],
 }
 # Generated C++ is compiled without optimization, because the compile of the
 # larger builds takes far longer than all of their runs together.
