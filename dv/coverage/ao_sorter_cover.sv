@@ -269,6 +269,21 @@ module ao_sorter_cover #(
     cp_irq: coverpoint irq iff (aresetn) {bins seen = {1'b1};}
   endgroup
 
+  // Edges since aresetn rose; the third samples the release cycle
+  reg [1:0] since_rise;
+
+  always @(posedge clk or negedge aresetn) begin
+    if (!aresetn) since_rise <= 2'd0;
+    else if (since_rise != 2'd3) since_rise <= since_rise + 2'd1;
+  end
+
+  covergroup cg_sorter_release @(posedge clk);
+    cp_release_offer: coverpoint (aw_valid || w_valid || ar_valid || single_valid != '0)
+        iff (aresetn && since_rise == 2'd2) {
+      bins seen = {1'b1};
+    }
+  endgroup
+
   covergroup cg_sorter_reset @(negedge aresetn);
     cp_reset_busy: coverpoint (singles_open != 0) {bins seen = {1'b1};}
   endgroup
@@ -277,6 +292,7 @@ module ao_sorter_cover #(
   cg_sorter_outputs  outputs_cover = new;
   cg_sorter_counters counters_cover = new;
   cg_sorter_control  control_cover = new;
+  cg_sorter_release  release_cover = new;
   cg_sorter_reset    reset_cover = new;
 
 endmodule
