@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/ao_sorter_merge_node.v
+dv/unit/sorter_merge_node/tb_sorter_merge_node.sv
