@@ -126,4 +126,11 @@ known issue and does not fail ``make test``.
                                                       writes the 100,000-event case and runs it, and ``make
                                                       throughput-pnr`` took 4.7 minutes with four build jobs, so
                                                       CI runs neither.
+   17   Sorter counter deposits                       ``sorter_counters`` fails, because the sorter testbench
+                                                      cannot write the counter flops: their hierarchical name is
+                                                      not yet given in the sorter microarchitecture (Registers
+                                                      and Counters). Its deposit commands fail, and the reads
+                                                      after them differ. The counters' carry into the high
+                                                      word, saturation and the high-word latch across a carry
+                                                      are therefore untested at the top level.
    ==== ============================================= ==========================================================
