@@ -489,3 +489,129 @@ The following are not checked by any test of the suite:
   idle flag. These are checked in simulation only.
 * The routed netlist in simulation other than ``top_smoke_4lane``, which
   ``make gls`` runs outside the suite.
+
+8 Coincidence Sorter
+====================
+
+The coincidence sorter is verified in the same way against its own model,
+which is written from the Anchoveta-OSEM Coincidence Sorter Specification.
+The model writes every case, and the sorter testbench replays it through the
+ports of ``ao_sorter`` (Anchoveta-OSEM Top Testbench, section 5). Every word
+of both output streams, its order and every counter are compared with the
+model's. The merge node and the pair former have unit testbenches of their
+own, each with a reference written from the specification, because the merge
+order under random arrival cycles, and the policies, geometry limits and TOF
+rounding, are reached more densely there than from the ports.
+
+8.1 Tests
+---------
+
+The sorter rows of the suite are listed below. Each top-level case runs at
+INPUTS = 4, MULT_MAX = 4 and OPENER_DEPTH = 32, with 20 % valid gaps on the
+inputs and 20 % ready stalls on both outputs, unless the table or the case's
+own ``stall`` commands say otherwise.
+
+.. table:: Sorter suite
+
+   ============================== ===========================================================
+   Test                           Stimulus and checks
+   ============================== ===========================================================
+   sorter_smoke                   2,000 generated singles of a uniform cylinder, policy all,
+                                  time marks, FLUSH, every counter
+   sorter_equal_times             equal times on all inputs offered in one cycle and in
+                                  different cycles, the lowest input arriving last, a time
+                                  word and a single at the same time, energy ties
+   sorter_window_edges            members at exactly WINDOW join and one unit past opens,
+                                  partners at DELAY and DELAY + WINDOW, a time word at
+                                  exactly t0 + WINDOW
+   sorter_dead_input              an input that stops, its timeout, late singles when it
+                                  resumes, then singles in time
+   sorter_dead_input2             sorter_dead_input on two inputs
+   sorter_wrap                    a group and its delayed interval open across the time wrap,
+                                  generated singles across the wrap with time marks
+   sorter_multiples               groups of 2 to MULT_MAX + 1 singles under each policy,
+                                  overflow
+   sorter_multiples_mm2           sorter_multiples at MULT_MAX = 2
+   sorter_pair_limits             pairs at the NEAR_MIN and RING_DIFF_MAX limits, TOF bins at
+                                  the range limits, equal crystals
+   sorter_flush_open              FLUSH with a group open and delayed intervals pending
+   sorter_delay_limits            DELAY at both limits with the delayed output stalled, RUN
+                                  refused outside them
+   sorter_delay_limits_depth8     sorter_delay_limits at OPENER_DEPTH = 8, where DELAY reaches
+                                  six windows
+   sorter_stall_burst             bursts of take-all multiples under output stalls of 100/0,
+                                  90/20, 50/50 and 20/90 percent
+   sorter_energy_delayed          delayed groups under the energy policy, partner ties
+   sorter_counters                counters deposited below a carry and below saturation and
+                                  counted over them, the high-word latch
+   sorter_registers               reset values, configuration fields at all ones and zero,
+                                  writes refused while RUN is one and while the block is not
+                                  empty, unmapped addresses, read-only writes
+   sorter_reset                   reset with singles in flight and with FLUSH held by the
+                                  delayed output, accesses in the first cycle after reset, a
+                                  fresh acquisition
+   sorter_run_pause               RUN cleared and set again in mid-stream, no timeout and no
+                                  loss
+   sorter_robust                  5 % of words faulted in every input reject class against
+                                  the clean stream, every counter equal to the number
+                                  injected
+   sorter_long_random             generated singles in three acquisitions, one per policy,
+                                  random registers, stalls, RUN pauses and 1 % faults of
+                                  every class
+   sorter_throughput_all          12,000 singles with no gaps and outputs always ready, policy
+                                  all, at least 0.95 words taken a cycle
+   sorter_throughput_discard      the same under policy discard
+   sorter_throughput_energy       the same under policy energy
+   sorter_inputs2                 1,500 generated singles on two inputs under each policy
+   sorter_inputs8                 4,000 generated singles on eight inputs, policies energy
+                                  and all
+   sorter_smoke_xinit             sorter_smoke from a random start state, seed 3
+   sorter_reset_xinit             sorter_reset from a random start state, seed 4
+   sorter_smoke_stall             sorter_smoke with 60 % valid gaps and 60 % ready stalls
+   unit_sorter_pair_prompt        prompt pair former: random groups, marks and END under each
+                                  policy, random geometry limits, crystal counts and
+                                  TOF_RECIP, random valid and ready, every pair item and
+                                  every counter pulse against the reference
+   unit_sorter_pair_delayed       the same for the delayed pair former, DELAY random
+   unit_sorter_pair_mult2         prompt pair former at MULT_MAX = 2
+   unit_sorter_pair_mult15        delayed pair former at MULT_MAX = 15
+   unit_sorter_merge_node_leaf    leaf merge node with side FIFOs of 3: two key-ordered
+                                  streams with equal times across the sides and within one,
+                                  singles and time words, random valid and ready, the output
+                                  against their stable merge by {time, input}, each side
+                                  quiet once its stream is taken, node idle and quiet after
+   unit_sorter_merge_node_inner   inner node with FIFOs of 5, two inputs merged on each side
+   unit_sorter_merge_node_deep    inner node with FIFOs of 9
+   ============================== ===========================================================
+
+8.2 Cover Points
+----------------
+
+The sorter's cover points are covergroups in ``ao_sorter_cover``, which is
+bound to ``ao_sorter`` in the coverage build. It sees the ports alone: the
+single words taken, the output words, and the register accesses with their
+answers. A counter event counts as reached when a low-word read of its
+counter returns a nonzero value that differs from the last read of it, so a
+case reaches them by reading its counters. The groups are listed below.
+
+.. table:: Sorter covergroups
+
+   ================== ============================================================================
+   Group              Bins
+   ================== ============================================================================
+   cg_sorter_inputs   equal times taken on two inputs; a single exactly WINDOW after the last
+                      single of an input; a single exactly DELAY or DELAY + WINDOW after one; an
+                      input time that wraps; an input held against a low tready while RUN is one
+   cg_sorter_outputs  prompt and delayed words held against a low tready; a prompt pair and a
+                      time mark taken; a delayed word taken; the opener queue full
+   cg_sorter_counters each input reject class (CRC, kind, range, order, energy), timeout,
+                      resynchronization and late drop; lone groups, overflows, geometry and TOF
+                      rejects on each stream; time marks; a multiple discarded; a multiple
+                      paired under policy all and under policy energy
+   cg_sorter_control  a refused write; FLUSH taken with singles since the last one (a prompt
+                      group open); a high-word read right after the low word of the same
+                      counter (latch); irq high
+   cg_sorter_release  a register access or a single word offered in the release cycle after a
+                      reset, when no port may take it
+   cg_sorter_reset    reset with singles taken since the last FLUSH
+   ================== ============================================================================
