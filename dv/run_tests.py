@@ -13,7 +13,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
-SORTER_FILES = ["rtl/sorter.f", "dv/sorter/tb_sorter.f"]
+SORTER_FILES = ["rtl/sorter.f", "dv/checkers/sorter_checkers.f", "dv/sorter/tb_sorter.f"]
 CASE_KINDS = {"case": "ao_model.gen_case", "sorter": "ao_model.sorter.gen_case"}
 SENS_FILES = "rtl/sens.f"
 MACRO_FILES = ["dv/macros/ao_regfile_model.v", "dv/macros/fakeregfile_128x64.v",
