@@ -133,4 +133,11 @@ known issue and does not fail ``make test``.
                                                       after them differ. The counters' carry into the high
                                                       word, saturation and the high-word latch across a carry
                                                       are therefore untested at the top level.
+   18   Sorter throughput with every single in the    ``sorter_throughput_open_window`` takes 0.862 words a
+        merge                                         cycle (``make test``), below the target of 0.95 singles a
+                                                      cycle, when the energy window is open so that every single
+                                                      reaches the merge (32,205 singles, policy all, outputs
+                                                      always ready). Every output word and counter still equals
+                                                      the model. The three throughput cases with the default
+                                                      energy window pass at 1.07 to 1.09 words a cycle.
    ==== ============================================= ==========================================================

@@ -558,10 +558,12 @@ own ``stall`` commands say otherwise.
    sorter_long_random             generated singles in three acquisitions, one per policy,
                                   random registers, stalls, RUN pauses and 1 % faults of
                                   every class
-   sorter_throughput_all          12,000 singles with no gaps and outputs always ready, policy
+   sorter_throughput_all          32,000 singles with no gaps and outputs always ready, policy
                                   all, at least 0.95 words taken a cycle
    sorter_throughput_discard      the same under policy discard
    sorter_throughput_energy       the same under policy energy
+   sorter_throughput_open_window  32,000 singles under policy all with the energy window open,
+                                  so that every single reaches the merge
    sorter_inputs2                 1,500 generated singles on two inputs under each policy
    sorter_inputs8                 4,000 generated singles on eight inputs, policies energy
                                   and all

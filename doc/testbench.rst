@@ -468,8 +468,8 @@ reset was compared in order, so it is a prefix of its list.
 5.3 Running
 -----------
 
-The testbench is compiled after ``rtl/sorter.f`` with
-``dv/sorter/tb_sorter.f``. The top parameters default to INPUTS = 4,
+The testbench is compiled after ``rtl/sorter.f`` and the sorter's bound
+checkers ``dv/checkers/sorter_checkers.f``, with ``dv/sorter/tb_sorter.f``. The top parameters default to INPUTS = 4,
 MULT_MAX = 4 and OPENER_DEPTH = 32, and the defines ``AO_TB_INPUTS``,
 ``AO_TB_MULT_MAX`` and ``AO_TB_OPENER_DEPTH`` override them. The testbench
 holds ``aresetn`` low for 8 cycles at the start and runs the script from the
