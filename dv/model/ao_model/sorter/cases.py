@@ -279,10 +279,11 @@ BUILDERS = {
     "counters": dr.build_counters,
     "registers": dr.build_registers,
     "reset": dr.build_reset,
+    "resync": dr.build_resync,
 }
 DIRECTED = {"equal_times", "window_edges", "dead_input", "wrap", "multiples",
             "pair_limits", "flush_open", "delay_limits", "stall_burst",
-            "energy_delayed", "counters", "registers", "reset"}
+            "energy_delayed", "counters", "registers", "reset", "resync"}
 
 
 def generate(desc, outdir):

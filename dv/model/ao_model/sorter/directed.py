@@ -749,3 +749,61 @@ def build_reset(session, desc):
     _, streams, _ = generated_streams(session, desc, singles=1500)
     session.acquisition([streams])
     return session
+
+
+# -----------------------------------------------------------------------------
+# Time order and resynchronization
+# -----------------------------------------------------------------------------
+def build_resync(session, desc):
+    jump = 10000
+    setup(session, desc, dict(POLICY=fd.POLICY_ALL, JUMP_MAX=jump, RESYNC_LENGTH=3))
+    inputs = session.inputs
+    s = Streams(inputs)
+
+    session.comment("a restarted detector on input 1, a broken run on input 2")
+    for k in range(10):
+        for n in range(inputs):
+            s.single(n, 1000 + 300 * k + 7 * n, *crystal(n, k))
+    restart = 40000
+    for k in range(6):
+        s.single(1, restart + 100 * k, *crystal(1, 20 + k))
+    s.single(2, 95000, *crystal(2, 20))
+    s.single(2, 4100, *crystal(2, 21))
+    s.single(2, 95000, *crystal(2, 22))
+    s.single(2, 95100, *crystal(2, 23))
+    s.raw(2, fd.single_word(1, 1, 511, 95150) ^ 0x10)
+    s.single(2, 95200, *crystal(2, 24))
+    s.single(2, 95300, *crystal(2, 25))
+    session.comment("an energy reject still moves the time of its input")
+    s.single(0, 4200, *crystal(0, 30), energy=100)
+    s.single(0, 4200 + jump, *crystal(0, 31))
+    s.single(0, 4200 + 2 * jump + 1, *crystal(0, 32))
+    s.single(3, 5000, *crystal(3, 30))
+    for t in range(12000, 100001, 8000):
+        s.tick(3, t)
+    for t in range(20000, 100001, 8000):
+        s.tick(0, t)
+    for t in range(40600, 100001, 8000):
+        s.tick(1, t)
+    s.close(101000, inputs=[2])
+    for n in (0, 1, 3):
+        s.tick(n, 101000)
+    session.acquisition([s.take()])
+    expect_input_counter(session, 1, "RESYNCS", 1)
+    expect_input_counter(session, 1, "ORDER", 3)
+    expect_input_counter(session, 2, "RESYNCS", 1)
+    expect_input_counter(session, 0, "ORDER", 1)
+    expect_input_counter(session, 3, "ORDER", 0)
+
+    session.comment("resynchronization off: the jump is never followed")
+    session.write("RESYNC_LENGTH", 0, expect=fd.OKAY)
+    for n in range(inputs):
+        s.single(n, 1000 + 11 * n, *crystal(n, 40))
+    for k in range(6):
+        s.single(1, restart + 100 * k, *crystal(1, 41 + k))
+    s.close(3000, inputs=[0, 2, 3])
+    s.tick(1, restart + 1000)
+    s.tick(1, 3000)
+    session.acquisition([s.take()])
+    expect_input_counter(session, 1, "ORDER", 3 + 7)
+    return session
