@@ -51,7 +51,7 @@ module ao_sorter_merge #(
   input wire [INPUTS-1:0] in_quiet;
   input wire inputs_idle;
   output reg [INPUTS-1:0] mg_wait;
-  output wire [INPUTS-1:0] mg_late;
+  output reg [INPUTS-1:0] mg_late;
 
   output wire mg_valid;
   input wire mg_ready;
@@ -122,13 +122,13 @@ module ao_sorter_merge #(
       assign ch_elem[LINK*AO_ME_W+:AO_ME_W] = {INDEX, in_elem[input_index*AO_EL_W+:AO_EL_W]};
       assign ch_mark[LINK] = mark;
       assign ch_quiet[LINK] = mark | mg_drain;
-      assign mg_late[input_index] = ch_late[LINK];
-
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           mg_wait[input_index] <= 1'b0;
+          mg_late[input_index] <= 1'b0;
         end else begin
           mg_wait[input_index] <= ch_wait[LINK];
+          mg_late[input_index] <= ch_late[LINK];
         end
       end
     end
@@ -267,6 +267,7 @@ module ao_sorter_merge #(
     end
   end
 
-  assign mg_idle = mg_tree_idle & ~mg_out_valid[0];
+  // A LATE pulse still on its way to the counters keeps the merge busy
+  assign mg_idle = mg_tree_idle & ~mg_out_valid[0] & ~|mg_late;
 
 endmodule
