@@ -32,11 +32,194 @@ the kernel and uses nothing else of it.
 2 Input Screen
 ==============
 
+Each input has its own ``ao_sorter_input``, which screens one word a cycle in
+two stages and holds the words that pass in a four-entry output buffer. The
+stages are listed below. A word taken on one edge is offered to the merge
+three cycles later and its counter pulse leaves in the same cycle.
+
+.. table:: Input screen stages
+
+   ======= ===========================================================================
+   Stage   Work
+   ======= ===========================================================================
+   s1      CRC-8 over bits 63:8 (one XOR tree per CRC bit), kind, crystal range and
+           energy window, and the upper end time + JUMP_MAX of the forward step
+   s2      time order against the last time T and its step end, resynchronization
+           run, class of the word, push into the output buffer
+   s3      registered counter pulses, one per class, and the TIMEOUTS pulse
+   ======= ===========================================================================
+
+The order check is the only loop of the screen. The word is in order when
+neither (time - T) nor (T + JUMP_MAX - time) is negative, so the loop is two
+27-bit subtractions side by side and the load of T and of its step end, which
+stage s1 has already computed for the word. The failure run counter saturates
+at 255 so that it never wraps.
+
+tready is high while RUN is one and the words in s1, s2 and the buffer leave
+room in the buffer, so no stage ever stalls. The buffer needs four entries to
+take a word every cycle, because tready looks at the registered occupancy: in
+steady flow s1, s2 and the entry being delivered are all occupied. FLUSH
+clears the seeded flag, T and the failure run only once s1 and s2 are empty,
+so the words taken before RUN was cleared are screened against the state
+they were sent under.
+
+The timeout timer counts while RUN is one, the input is idle (s1, s2, the
+buffer and the counter stage are empty), the merge waits on the input and the
+input is not quiet. It is a 24-bit counter compared with TIMEOUT. Delivering
+an element to the merge, and FLUSH, clear the timer and the quiet mark.
+
 3 Merge Tree
 ============
 
+3.1 Structure
+-------------
+
+The merge is a binary tree of INPUTS - 1 nodes of ``ao_sorter_merge_node``,
+numbered as a heap from the root at 1. Child c = 2n + s of node n on side s is
+node c when c is below INPUTS and input c - INPUTS otherwise, so the left side
+of every node holds the lower input indices and a tie of times goes left.
+The merge attaches the input index to every element at the leaf. The root
+writes into a two-entry output buffer whose registered head drives the merged
+stream.
+
+Each side of a node has a FIFO of three entries: a registered head and a body
+of two behind it. A side is ready when it is not full, read from registered
+state only, so no ready signal runs through the tree. Two entries would keep a
+side flowing, and the third absorbs the cycles in which the node takes the
+other side. With four inputs offering elements every cycle, the root emits
+one element a cycle.
+
+An element delivered by an input on one edge is in the leaf head in the next
+cycle and climbs one level a cycle, so it is offered on the merged stream
+LEVELS + 1 cycles after its delivery (three at four inputs) when nothing
+blocks it, and six cycles after its word was taken.
+
+3.2 Node loop
+-------------
+
+Every cycle each node decides from its registered heads alone:
+
+- both heads present: the smaller key, with the right head taken only when
+  its time is strictly earlier;
+- one head present and the other side empty and quiet: that head;
+- one head present and the other side empty and not quiet: the left head when
+  its time is not later than the last time taken from the right, and the
+  right head when its time is strictly earlier than the last time taken from
+  the left;
+- a leaf head that is late: dropped.
+
+The emitted head is popped and pushed into the parent side in the same cycle,
+if the parent side is ready. The loop is therefore a 27-bit modular
+subtraction of two registered heads (three of them side by side, for the
+compare and both pass rules, plus the two late compares in a leaf), a few
+gates of decision, and the select of the head register's next value from the
+body or from the side input. The subtraction takes about 1.1 ns of the
+2.6 ns period at the ASAP7 slow corner, which leaves room for the decision,
+the fanout of the pop to the 59 head bits and the write into the parent.
+
+A node is quiet when both of its sides are empty and quiet. The quiet flag of
+a leaf side is the input's quiet mark while that input offers nothing, so a
+node stops passing a quiet side in the same cycle as a word of that input
+reaches its output buffer. The quiet flags run up the tree through two gates
+a level and do not touch the compares. A head emitted over an empty quiet
+side also counts as the last time taken from that side, so that after a long
+quiet time the pass rule never compares times more than the tree depth apart.
+
+3.3 Late elements and floors
+----------------------------
+
+Every node keeps the key of the last element it emitted, and a floor register
+that holds the later of that key and the floor of its parent. Both are
+compared from registers, one level a cycle. A leaf judges its head against
+its own last key and against its parent's floor, and drops it when it is below
+either. Between emissions a node's own key follows its floor, so every key a
+node holds stays within a few cycles of the merged stream.
+
+Without a quiet side, an element that is not below the leaf's own key is not
+below the last key of any node above it, because every node emits in key
+order and passes an empty side only below its last time. Only a pass over a
+quiet side can raise a floor above an element still to come. An emission of
+the root reaches a leaf's view LEVELS cycles later, and one of any lower node
+sooner. A leaf side therefore holds its head until LEVELS cycles after the
+last cycle in which its input was quiet, and only then judges it, so the late
+check sees every pass that the quiet mark allowed.
+
+A late single gives a registered LATE pulse of its input, one cycle after the
+drop. A late time word is dropped without a count.
+
+3.4 Waits, drain and END
+------------------------
+
+A side is waited on when it is empty and not quiet and either the other head
+cannot pass it or the node itself is waited on and holds nothing else. The
+wait runs down from the blocked node to the leaves and is registered once per
+input (``mg_wait``), so the input timers see it one cycle late.
+
+While FLUSH is pending and every input is idle, every leaf side is taken as
+quiet. The nodes then drain in key order, because a side only counts as quiet
+once its whole subtree is empty. When the tree is empty and the output buffer
+has room, the merge writes one END element and returns every node to its
+unseeded state (no last time, no last key, no floor). It writes nothing more
+until FLUSH clears.
+
 4 Registers and Counters
 ========================
+
+4.1 Register port
+-----------------
+
+The AXI4-Lite port takes one write and one read at a time. The write address
+and data are held apart until both have arrived, the write takes effect on
+the next edge, and the response follows it. awready and wready stay low until
+the response has been taken, so two writes take effect at least three cycles
+apart. A read goes through three stages: the address is held, then the
+register value and the counter selected by the address are registered, and
+then the response is written with the high-word latch applied. R follows the
+AR transfer by three cycles. Every ready output is held low in reset and in
+the release cycle by a flop that sets one cycle after reset ends.
+
+The write decision compares only registers and ``st_empty``. The delay limit
+WINDOW < DELAY <= (OPENER_DEPTH - 2) x WINDOW is kept as a registered flag:
+the product of WINDOW and the constant OPENER_DEPTH - 2 is registered, and the
+flag is registered from it. Because writes are three cycles apart, a write of
+RUN = 1 always sees the flag of the WINDOW and DELAY in force.
+
+4.2 Counters
+------------
+
+Every mapped counter is a 48-bit flop register with its own incrementer, which
+stops at 2^48 - 1. Each takes at most one increment pulse a cycle, from
+``cnt_input_inc`` or ``cnt_global_inc``. COUNTER_CLEAR clears them all on the
+edge of its write. STICKY.SATURATED is set by an increment from 2^48 - 2. The
+counters in use are listed below.
+
+.. table:: Counter flops
+
+   ===================== ============================ ==========================================
+   Counters              Number                       Source
+   ===================== ============================ ==========================================
+   input classes 0 to 8  9 x INPUTS                   input screen, registered pulses
+   input class 9 (LATE)  INPUTS                       merge leaves, registered pulses
+   global                18                           windows, pair formers, formatters
+   ===================== ============================ ==========================================
+
+Counter k of the register map is the flop ``u_regs.g_counter[k].g_flop.count_q``
+under the top ``ao_sorter``. A testbench that needs a counter near saturation
+deposits its value there while the block is idle. Unmapped slots have no
+``g_flop`` block.
+
+The read selects one of the 146 counter slots by a mux tree into a 48-bit
+register in the second read stage, so the mux has a whole cycle. The
+high-word latch keeps bits 47:32 and the slot of the last low-word read, and
+COUNTER_CLEAR empties it.
+
+4.3 Run and flush
+-----------------
+
+RUN and FLUSH are flops driven to the units as ``cfg_run`` and
+``cfg_flush``. A flush ends when both formatters have pulsed END since it
+started, in either order or on the same edge. That edge clears FLUSH and sets
+STICKY.FLUSH_DONE. irq is the OR of STICKY and IRQ_ENABLE, taken from flops.
 
 5 Prompt Window
 ===============
