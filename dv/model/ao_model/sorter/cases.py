@@ -280,10 +280,12 @@ BUILDERS = {
     "registers": dr.build_registers,
     "reset": dr.build_reset,
     "resync": dr.build_resync,
+    "mark_reseed": dr.build_mark_reseed,
 }
 DIRECTED = {"equal_times", "window_edges", "dead_input", "wrap", "multiples",
             "pair_limits", "flush_open", "delay_limits", "stall_burst",
-            "energy_delayed", "counters", "registers", "reset", "resync"}
+            "energy_delayed", "counters", "registers", "reset", "resync",
+            "mark_reseed"}
 
 
 def generate(desc, outdir):

@@ -807,3 +807,42 @@ def build_resync(session, desc):
     session.acquisition([s.take()])
     expect_input_counter(session, 1, "ORDER", 3 + 7)
     return session
+
+
+# -----------------------------------------------------------------------------
+# MARK_SHIFT written while an acquisition is drained
+# -----------------------------------------------------------------------------
+def build_mark_reseed(session, desc):
+    setup(session, desc, dict(POLICY=fd.POLICY_ALL, TIMEOUT=1000, MARK_SHIFT=10))
+    inputs = session.inputs
+    top = inputs - 1
+    s = Streams(inputs)
+    session.comment("an acquisition drained by timeouts, every window closed")
+    session.expect()
+    session.run()
+    for k in range(12):
+        for n in range(inputs):
+            s.single(n, 1500 * k + 40 * n, *crystal(n, k))
+    for n in range(inputs):
+        s.tick(n, 30000 + n)
+    session.feed(s.take())
+    session.wait_fed()
+    session.idle()
+    session.stop()
+    session.read("STATUS")
+
+    for shift, start in ((10, 40000), (11, 60000), (12, 80000)):
+        session.comment("MARK_SHIFT %d written while the block is empty" % shift)
+        session.write("MARK_SHIFT", shift, expect=fd.OKAY)
+        session.run()
+        s.single(top, start, *crystal(top, 20))
+        s.single(top, start + 50, *crystal(top, 21))
+        s.single(top, start + 9000, *crystal(top, 22))
+        s.tick(top, start + 15000)
+        session.feed(s.take())
+        session.wait_fed()
+        session.stop()
+        session.poll("STATUS", fd.STATUS_EMPTY, fd.STATUS_EMPTY, 2000)
+        session.read("STATUS")
+    session.flush()
+    return session
