@@ -357,13 +357,20 @@ integer planes i on the u axis.
    neg = du < 0
    if D == 0: the range is empty
    rD  = recip(norm(D))
-   sv  = mulfix(neg ? -dv : dv, rD, 24)           slope, Q.24
-   sw  = mulfix(neg ? -dw : dw, rD, 24)
+   for (s, dc) in (sv, dv) and (sw, dw):               slopes
+       n   = neg ? -dc : dc
+       est = mulfix(n, rD, 40)                        estimate, Q.40
+       res = (n << 40) - est * D                      residual, exact
+       s40 = est + mulfix(res, rD, 0)                 corrected, Q.40
+       s   = (s40 + 2^7) >> 8                         record slope, Q.32
 
-   q   = min((sv*sv + sw*sw) >> 34, 32767)        L^2 - 1, Q.14
+   q   = min(((sve >> 16)^2 + (swe >> 16)^2) >> 34, 32767)    L^2 - 1, Q.14
    k   = q >> 9 ;  f = q & 511
-   L   = LTAB[k]  + (((LTAB[k+1]  - LTAB[k])  * f) >> 9)   Q1.16
-   IL  = ILTAB[k] + (((ILTAB[k+1] - ILTAB[k]) * f) >> 9)   Q0.16
+   L0  = LTAB[k]  + (((LTAB[k+1]  - LTAB[k])  * f) >> 9)      Q1.16
+   IL  = ILTAB[k] + (((ILTAB[k+1] - ILTAB[k]) * f) >> 9)      Q0.16
+   x   = 2^32 + ((sv*sv + sw*sw) >> 32)                        L^2, Q.32
+   LF  = (L0 << 14) + (((x - L0*L0) * IL) >> 19)               Q1.30
+   L   = (LF + 2^13) >> 14                                     Q1.16
 
    lo = 0 ;  hi = Nu - 1
 
@@ -390,18 +397,21 @@ integer planes i on the u axis.
 
    if lo > hi: the range is empty
    start = lo ;  steps = hi - lo + 1
-   pv = (va << 10) + ((((start << 14) - ua) * sv) >> 14)     Q.24
-   pw = (wa << 10) + ((((start << 14) - ua) * sw) >> 14)
+   pv = (va << 18) + ((((start << 14) - ua) * sv40) >> 22) + 2^7     Q.32
+   pw = (wa << 18) + ((((start << 14) - ua) * sw40) >> 22) + 2^7
    if TOF is enabled:
-       s0    = ((neg ? um2 - (start << 15) : (start << 15) - um2) * L) >> 15
-       targ  = ((s0 - c) * TOF_SCALE) >> 16                  Q.16 table units
-       tstep = ((neg ? -L : L) * TOF_SCALE) >> 16
+       s0    = ((neg ? um2 - (start << 15) : (start << 15) - um2) * LF) >> 15
+       targ  = (((s0 - (c << 14)) * TOF_SCALE) + 2^21) >> 22     Q.24 table units
+       tstep = (((neg ? -LF : LF) * TOF_SCALE) + 2^21) >> 22
    else:
        targ = 0 ;  tstep = 0
 
-TOF is enabled when OPTIONS.TOF_EN is one in the recon build, and never in
-the sens build. The record fields pv and pw (36 bits), targ (32 bits) and
-tstep (28 bits) are kept modulo their widths, which only matters for
+sve and swe are the estimates est of the two slopes, and sv40 and sw40 their
+corrected values s40. The term 2^7 of pv and pw places the bilinear fraction
+of section 6.4 at the nearest 2^-24 voxel. TOF is enabled when OPTIONS.TOF_EN
+is one in the recon build, and never in the sens build. The record fields pv
+and pw (44 bits), targ (40 bits) and tstep (36 bits) are kept modulo their
+widths, which only matters for
 geometry far outside the image. TOF_WINDOW must be at least 128 / TOF_SCALE voxels, so that
 the clip covers every plane where the TOF weight is not zero. An event with an
 empty range increments EMPTY_RANGE and goes no further. It still counts as
@@ -416,24 +426,25 @@ a_n = targ + n tstep, in the forward and in the backward pass alike.
 
 .. code-block:: text
 
-   iv = pv_n >> 24 ;  fv = (pv_n >> 8) & 0xFFFF
-   iw = pw_n >> 24 ;  fw = (pw_n >> 8) & 0xFFFF
+   iv = pv_n >> 32 ;  fv = (pv_n >> 8) & (2^24 - 1)
+   iw = pw_n >> 32 ;  fw = (pw_n >> 8) & (2^24 - 1)
 
    if TOF is enabled:
        A = |a_n|
-       if A >= 128 * 2^16: t = 0
+       if A >= 128 * 2^24: t = 0
        else:
-           j  = A >> 16 ;  g = (A >> 6) & 1023
-           t  = VALUE[j] + (((VALUE[j+1] - VALUE[j]) * g) >> 10)
+           j  = A >> 24 ;  g = (A >> 4) & (2^20 - 1)
+           t  = VALUE[j] + ((((VALUE[j+1] - VALUE[j]) * g) + 2^19) >> 20)
            t  = min(max(t, 0), 2^24)
    else:
        t = 2^24
 
-   cv = 2^16 - fv ;  cw = 2^16 - fw
-   corner 0 at (i, iv,     iw    ):  W0 = (((cv * cw) >> 14) * t) >> 18
-   corner 1 at (i, iv + 1, iw    ):  W1 = (((fv * cw) >> 14) * t) >> 18
-   corner 2 at (i, iv,     iw + 1):  W2 = (((cv * fw) >> 14) * t) >> 18
-   corner 3 at (i, iv + 1, iw + 1):  W3 = (((fv * fw) >> 14) * t) >> 18
+   cv = 2^24 - fv ;  cw = 2^24 - fw
+   T0 = (cw * t + 2^15) >> 16 ;  T1 = (fw * t + 2^15) >> 16      Q1.32
+   corner 0 at (i, iv,     iw    ):  W0 = (cv * T0 + 2^31) >> 32
+   corner 1 at (i, iv + 1, iw    ):  W1 = (fv * T0 + 2^31) >> 32
+   corner 2 at (i, iv,     iw + 1):  W2 = (cv * T1 + 2^31) >> 32
+   corner 3 at (i, iv + 1, iw + 1):  W3 = (fv * T1 + 2^31) >> 32
 
 A corner (u, v, w) is used only if 0 <= v < Nv, 0 <= w < Nw and its weight is
 not zero. It is renamed back to (x, y, z) by the dominant axis. A corner weight
@@ -512,23 +523,59 @@ the inverse sensitivity image.
 -------------
 
 The formats above bound the error of a forward sum against a float64
-projector on the same tables. A position carries 24 fraction bits and its
-slope is truncated once, so after at most 128 steps a position is within
-2^-17 voxel, and the 16-bit bilinear fraction adds at most 2^-16. The TOF
-argument drifts by at most 2^-9 table units over 128 steps, which moves the
-weight by at most 3 x 10^-5. Table values and corner weights are rounded at
-2^-25. The sum of the four corner weights of one step is therefore within
-about 6 x 10^-5 of its float64 value, and a forward sum over n steps through
-an image whose largest voxel is x_max is within 6 x 10^-5 n x_max. The
-relative target of 2^-10 is met wherever S is at least 0.06 n x_max in the
-units of section 6.4. FLOOR must be set at or above the expected count that
-this bound gives for the factors in use, so that every event below it is
-clamped rather than trusted.
+projector on the same tables, registers and kernel, in which positions,
+fractions, L and the TOF argument are exact and the table is interpolated
+linearly. The bound is worked out below for one step, as a multiple of the
+largest voxel x_max of the image, in the units of section 6.4 with a corner
+weight of one written as one.
 
-The per-event target holds only under this rule. The largest FLOOR is 16
-counts, so at the pnr size the rule can be kept only while the largest voxel
-stays below about 3.7 in image units. Past that, or with a FLOOR below the
-rule, an event above FLOOR can miss the target.
+The reciprocal recip() is within 2^-23 of 1/D in relative terms, so the
+residual of a slope is below 2^17 D and the corrected slope s40 is within
+1.02 x 2^-40 of dv/du. The record slope adds at most 2^-33. Crystal
+coordinates lie within 2^11 voxels, so a start position is within 4 x 10^-9
+voxel and a position after at most 127 further steps within 1.9 x 10^-8. The
+term 2^7 rounds the bilinear fraction, which adds at most 2^-25. Bilinear
+interpolation changes by at most x_max per voxel of movement on each axis.
+
+The TOF table of section 6.1 changes by at most 0.0144 per table unit. LF is
+within 10^-8 of L in relative terms, because L0 and IL are within 7.6 x
+10^-5 and one Newton step squares that error. A TOF argument therefore drifts
+by 2^-25 at the start, by 2^-25 a step from the rounded tstep, and by 10^-8
+times its distance from the LOR midpoint in table units, which is at most
+128 + TOF_LIMIT x TOF_BIN x TOF_SCALE (986 units with the settings of 200 ps
+and 2 mm voxels). The interpolation fraction g and the rounding of t add 1.4
+x 10^-8 and 3 x 10^-8.
+
+.. table:: Error of one step, in units of x_max
+
+   ============================================ ===================
+   Source                                       Bound
+   ============================================ ===================
+   positions and bilinear fractions, two axes   9.8 x 10^-8
+   TOF weight, 200 ps and 2 mm voxels           2.4 x 10^-7
+   rounding of the four corner weights          1.2 x 10^-7
+   sum                                          4.6 x 10^-7
+   ============================================ ===================
+
+A forward sum over n steps is therefore within 4.6 x 10^-7 n x_max of its
+float64 value. The record's L is rounded to 2^-17, which adds that much in
+relative terms to mult x L x S. The relative target of 2^-10 is met wherever
+
+.. code-block:: text
+
+   S >= 4.8 x 10^-4 n x_max
+
+FLOOR must be set at or above the expected count of this bound, that is
+mult x L x 4.8 x 10^-4 x n x x_max in counts for the largest factor, length
+and step count in use, so that every event below it is clamped rather than
+trusted. With mult up to 1.25, L up to the square root of 3 and n up to the
+largest image dimension, the rule needs 1.0 x 10^-3 N x_max counts, where N
+is that dimension. An image of 16-bit voxels with IMG_FRAC fraction bits has
+x_max below 2^(16 - IMG_FRAC), so the rule stays within the largest FLOOR of
+16 counts for every image at IMG_FRAC 8 or more at the pnr size (N = 32) and
+at IMG_FRAC 10 or more at the full size (N = 128). A factor up to the field
+maximum of 16 needs four more fraction bits. Without TOF the bound is 2.2 x
+10^-7 n x_max a step.
 
 7 Control, Ordering and Errors
 ==============================
@@ -796,7 +843,7 @@ CTRL.COUNTER_CLEAR. Counter n is at 0x0100 + 4n. A counter shows an event
 at most 16 cycles after the word that caused it was taken, or after the sweep
 or drain step that caused it ended. EMPTY_RANGE is the exception, because the
 step range is known only at the end of the LOR setup. It shows an event at
-most RAM_LATENCY + 48 cycles after the LOR setup takes the event.
+most RAM_LATENCY + 50 cycles after the LOR setup takes the event.
 
 .. table:: Counters
 

@@ -66,20 +66,23 @@ localparam [7:0] AO_CRC_INIT           = 8'hFF;
 // -----------------------------------------------------------------------------
 localparam integer AO_COORD_W          = 26;   // crystal coordinate, signed Q11.14
 localparam integer AO_COORD_FRAC       = 14;
-localparam integer AO_POS_W            = 36;   // stepper position, signed Q11.24
-localparam integer AO_POS_FRAC         = 24;
-localparam integer AO_SLOPE_W          = 27;   // slope, signed Q2.24
+localparam integer AO_POS_W            = 44;   // stepper position, signed Q11.32
+localparam integer AO_POS_FRAC         = 32;
+localparam integer AO_SLOPE_W          = 35;   // record slope, signed Q2.32
+localparam integer AO_SLOPE_EST_FRAC   = 40;   // setup slope estimate and correction
+localparam integer AO_SLOPE_FINE_W     = 43;   // corrected slope, signed Q2.40
 localparam integer AO_PLANE_W          = 8;    // plane index and step count
-localparam integer AO_FRAC_W           = 16;   // bilinear fraction
-localparam integer AO_BIL_W            = 19;   // bilinear weight, Q1.18, at most 2^18
+localparam integer AO_FRAC_W           = 24;   // bilinear fraction
+localparam integer AO_HALF_W           = 33;   // TOF weight times one bilinear factor, Q1.32
+localparam integer AO_HALF_FRAC        = 32;
 localparam integer AO_TOF_ENTRIES      = 128;
 localparam integer AO_TOF_VALUE_W      = 25;   // table value, unsigned Q1.24, at most 2^24
 localparam integer AO_TOF_CHORD_W      = 26;   // difference of two entries, signed
-localparam integer AO_TOF_INTERP_W     = 10;   // interpolation fraction
+localparam integer AO_TOF_INTERP_W     = 20;   // interpolation fraction
 localparam integer AO_TOFW_W           = 25;   // TOF weight, Q1.24, at most 2^24
-localparam integer AO_TARG_W           = 32;   // TOF argument, signed Q15.16 table units
-localparam integer AO_TARG_FRAC        = 16;
-localparam integer AO_TSTEP_W          = 28;   // TOF argument step, signed Q11.16
+localparam integer AO_TARG_W           = 40;   // TOF argument, signed Q15.24 table units
+localparam integer AO_TARG_FRAC        = 24;
+localparam integer AO_TSTEP_W          = 36;   // TOF argument step, signed Q11.24
 localparam integer AO_WEIGHT_W         = 25;   // corner weight, Q1.24, at most 2^24
 localparam integer AO_WEIGHT_FRAC      = 24;
 localparam integer AO_VOXEL_W          = 16;
@@ -89,6 +92,8 @@ localparam integer AO_MULT_W           = 24;   // unsigned Q4.20
 localparam integer AO_ADD_W            = 24;   // unsigned Q4.20
 localparam integer AO_LEN_W            = 17;   // length factor, Q1.16
 localparam integer AO_LEN_FRAC         = 16;
+localparam integer AO_LEN_FINE_W       = 31;   // refined length factor, Q1.30
+localparam integer AO_LEN_FINE_FRAC    = 30;
 localparam integer AO_TOFREG_W         = 24;   // TOF registers, unsigned Q8.16
 localparam integer AO_MANT_W           = 25;   // float mantissa, msb set when nonzero
 localparam integer AO_EXP_W            = 10;   // float exponent, signed
@@ -101,6 +106,12 @@ localparam integer AO_LTAB_BITS        = 6;    // length table index bits
 localparam integer AO_FNORM_LATENCY    = 1;
 localparam integer AO_FMUL_LATENCY     = 2;
 localparam integer AO_RECIP_LATENCY    = 12;
+
+// Lane pipelines: stepper issue to corner weights, increment stages after the
+// stepper, and the forward-sum adder behind a read return
+localparam integer AO_STEP_LATENCY     = 9;
+localparam integer AO_INC_LATENCY      = 4;
+localparam integer AO_FSUM_LATENCY     = 5;
 
 // Lane ports per side, one per bank class (bank mod 4)
 localparam integer AO_PORTS            = 4;
