@@ -16,8 +16,8 @@ GAP_CHOICES = (0, 10, 25, 50)
 STALL_CHOICES = (0, 25, 50, 75)
 PHANTOMS = ("cylinder", "structured")
 FLOOR_MAX = (1 << 24) - 1
-# Forward sum error per step and largest voxel, over the 2^-10 target
-PRECISION = 6e-5 * 2 ** 10
+# Forward sum bound over the 2^-10 target, per step and largest voxel
+PRECISION = 4.8e-4
 LENGTH_MAX = math.sqrt(3.0)
 SPREAD_MAX = 4.0
 

@@ -424,14 +424,25 @@ class Model:
         if span == 0:
             return None
         r_span = fp.recip(fp.norm(span))
-        sv = fp.mulfix(-dv if neg else dv, r_span, 24)
-        sw = fp.mulfix(-dw if neg else dw, r_span, 24)
+        # slopes: estimate, residual and one correction, Q.40
+        slopes = []
+        for dc in (dv, dw):
+            dn = -dc if neg else dc
+            first = fp.mulfix(dn, r_span, 40)
+            residual = (dn << 40) - first * span
+            slopes.append((first, first + fp.mulfix(residual, r_span, 0)))
+        (sv0, sv40), (sw0, sw40) = slopes
+        sv = (sv40 + (1 << 7)) >> 8
+        sw = (sw40 + (1 << 7)) >> 8
 
-        q = min((sv * sv + sw * sw) >> 34, 32767)
+        q = min(((sv0 >> 16) ** 2 + (sw0 >> 16) ** 2) >> 34, 32767)
         k = q >> 9
         f = q & 511
-        length = fp.LTAB[k] + (((fp.LTAB[k + 1] - fp.LTAB[k]) * f) >> 9)
+        seed = fp.LTAB[k] + (((fp.LTAB[k + 1] - fp.LTAB[k]) * f) >> 9)
         inv_length = fp.ILTAB[k] + (((fp.ILTAB[k + 1] - fp.ILTAB[k]) * f) >> 9)
+        square = (1 << 32) + ((sv * sv + sw * sw) >> 32)
+        fine = (seed << 14) + (((square - seed * seed) * inv_length) >> 19)
+        length = (fine + (1 << 13)) >> 14
 
         lo = 0
         hi = nu - 1
@@ -465,13 +476,16 @@ class Model:
         if lo > hi:
             return None
         start = lo
-        pv = (va << 10) + ((((start << 14) - ua) * sv) >> 14)
-        pw = (wa << 10) + ((((start << 14) - ua) * sw) >> 14)
+        offset_u = (start << 14) - ua
+        pv = (va << 18) + ((offset_u * sv40) >> 22) + (1 << 7)
+        pw = (wa << 18) + ((offset_u * sw40) >> 22) + (1 << 7)
         if tof_en:
             offset = (mid2 - (start << 15)) if neg else ((start << 15) - mid2)
-            s0 = (offset * length) >> 15
-            targ = ((s0 - center) * self.reg["TOF_SCALE"]) >> 16
-            tstep = ((-length if neg else length) * self.reg["TOF_SCALE"]) >> 16
+            s0 = (offset * fine) >> 15
+            targ = (((s0 - (center << 14)) * self.reg["TOF_SCALE"]) +
+                    (1 << 21)) >> 22
+            tstep = (((-fine if neg else fine) * self.reg["TOF_SCALE"]) +
+                     (1 << 21)) >> 22
         else:
             targ = 0
             tstep = 0
@@ -491,13 +505,13 @@ class Model:
 
     def tof_weight(self, arg):
         magnitude = abs(arg)
-        if magnitude >= 128 << 16:
+        if magnitude >= 128 << 24:
             return 0
-        j = magnitude >> 16
-        g = (magnitude >> 6) & 1023
+        j = magnitude >> 24
+        g = (magnitude >> 4) & 0xFFFFF
         value = self.table_value(j)
         chord = self.table_value(j + 1) - value
-        weight = value + ((chord * g) >> 10)
+        weight = value + ((chord * g + (1 << 19)) >> 20)
         return min(max(weight, 0), WEIGHT_ONE)
 
     def corners(self, rec):
@@ -510,21 +524,23 @@ class Model:
             plane = rec.start + n
             pv = rec.pv + n * rec.sv
             pw = rec.pw + n * rec.sw
-            iv = pv >> 24
-            fv = (pv >> 8) & 0xFFFF
-            iw = pw >> 24
-            fw = (pw >> 8) & 0xFFFF
+            iv = pv >> 32
+            fv = (pv >> 8) & 0xFFFFFF
+            iw = pw >> 32
+            fw = (pw >> 8) & 0xFFFFFF
             t = self.tof_weight(rec.targ + n * rec.tstep) if tof_en \
                 else WEIGHT_ONE
-            cv = (1 << 16) - fv
-            cw = (1 << 16) - fw
-            for ov, ow, av, aw in ((0, 0, cv, cw), (1, 0, fv, cw),
-                                   (0, 1, cv, fw), (1, 1, fv, fw)):
+            cv = (1 << 24) - fv
+            cw = (1 << 24) - fw
+            near = (cw * t + (1 << 15)) >> 16
+            far = (fw * t + (1 << 15)) >> 16
+            for ov, ow, av, aw in ((0, 0, cv, near), (1, 0, fv, near),
+                                   (0, 1, cv, far), (1, 1, fv, far)):
                 v = iv + ov
                 w = iw + ow
                 if not (0 <= v < nv and 0 <= w < nw):
                     continue
-                weight = (((av * aw) >> 14) * t) >> 18
+                weight = (av * aw + (1 << 31)) >> 32
                 if weight == 0:
                     continue
                 if rec.axis == 0:

@@ -229,21 +229,24 @@ def test_tof_weight_interpolation():
     model, _ = pnr_model()
     values = geo.tof_table()
     assert model.tof_weight(0) == 1 << 24
-    assert model.tof_weight(-(5 << 16)) == values[5]
-    half = (7 << 16) + (512 << 6)
-    assert model.tof_weight(half) == values[7] + ((values[8] - values[7]) >> 1)
+    assert model.tof_weight(-(5 << 24)) == values[5]
+    half = (7 << 24) + (1 << 23)
+    assert model.tof_weight(half) == values[7] + \
+        ((values[8] - values[7] + 1) >> 1)
     # the last entry falls towards VALUE[128] = 0
-    last = (127 << 16) + (1023 << 6)
-    assert model.tof_weight(last) == values[127] + ((-values[127] * 1023) >> 10)
-    assert model.tof_weight(128 << 16) == 0
+    top = (1 << 20) - 1
+    last = (127 << 24) + (top << 4)
+    assert model.tof_weight(last) == values[127] + \
+        ((-values[127] * top + (1 << 19)) >> 20)
+    assert model.tof_weight(128 << 24) == 0
 
 
 def test_tof_weight_clamped():
     model, _ = pnr_model()
     model.tof_words[3] = (1 << 25) - 1
-    assert model.tof_weight(3 << 16) == 1 << 24
+    assert model.tof_weight(3 << 24) == 1 << 24
     model.tof_words[3] = (1 << 32) - 1      # bits above the field are ignored
-    assert model.tof_weight(3 << 16) == 1 << 24
+    assert model.tof_weight(3 << 24) == 1 << 24
 
 
 def test_sens_weight_is_one():
