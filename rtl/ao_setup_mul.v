@@ -5,16 +5,11 @@ module ao_setup_mul #(
     parameter integer A_W = 16,
     parameter integer B_W = 16
 ) (
-    clk,
-    mul_a,
-    mul_b,
-    mul_product
+    input wire clk,
+    input wire [A_W-1:0] mul_a,
+    input wire [B_W-1:0] mul_b,
+    output wire [A_W+B_W-1:0] mul_product
 );
-
-  input clk;
-  input [A_W-1:0] mul_a;
-  input [B_W-1:0] mul_b;
-  output [A_W+B_W-1:0] mul_product;
 
   // ===========================================================================
   // Sizes
