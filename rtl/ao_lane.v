@@ -83,10 +83,8 @@ module ao_lane #(
   localparam integer OUT_W = 11;
   localparam integer TOF_IDX_W = 7;
 
-  // Step buffers cover the stepper latency and the push round trip, plus the
-  // increment stages on the backward side, so a lane can issue every cycle.
-  localparam integer FWD_DEPTH = 10;
-  localparam integer BWD_DEPTH = 14;
+  localparam integer FWD_DEPTH = AO_FWD_STEP_DEPTH;
+  localparam integer BWD_DEPTH = AO_BWD_STEP_DEPTH;
 
   localparam [2:0] SLOT_FREE = 3'd0;
   localparam [2:0] SLOT_QUEUED = 3'd1;

@@ -90,7 +90,7 @@ module ao_setup #(
   localparam integer FIFO_AW = 5;
   localparam integer FIFO_W = AO_REC_W + 2;
   localparam integer CREDIT_W = FIFO_AW + 1;
-  localparam integer LAST = 43;
+  localparam integer LAST = 44;
 
   // Carried fields live in circular buffers written once an event. Events
   // are at least two cycles apart, so a buffer read last at stage R after a
@@ -98,16 +98,17 @@ module ao_setup #(
   // is registered into the stage after it.
   localparam integer EARLY_DEPTH = 6;
   localparam integer MID_DEPTH = 11;
-  localparam integer LONG_DEPTH = 19;
-  localparam integer SLOPE_DEPTH = 11;
-  localparam integer LENGTH_DEPTH = 8;
+  localparam integer LONG_DEPTH = 20;
+  localparam integer SLOPE_DEPTH = 8;
+  localparam integer LENGTH_DEPTH = 4;
   localparam integer EARLY_SLOT_W = 3;
   localparam integer MID_SLOT_W = 4;
   localparam integer LONG_SLOT_W = 5;
-  localparam integer SLOPE_SLOT_W = 4;
-  localparam integer LENGTH_SLOT_W = 3;
+  localparam integer SLOPE_SLOT_W = 3;
+  localparam integer LENGTH_SLOT_W = 2;
 
-  localparam integer EARLY_W = MW + EW + 2 * (DW + 1) + 2 * PW;
+  localparam integer EARLY_W = MW + EW + DW + 2 * (DW + 1) + 2 * PW;
+  localparam integer FSW = AO_SLOPE_FINE_W;
   localparam integer PLANE_W = 2 * CW;
   localparam integer TAIL_W = 2 + AO_MULT_W + AO_ADD_W + 2;
 
@@ -223,6 +224,7 @@ module ao_setup #(
   wire [CW-1:0] va_s4;
   wire [CW-1:0] wa_s4;
   wire [UM2_W-1:0] um2_s4;
+  wire [DW-1:0] span_s4;
   wire [DW:0] xv_s4;
   wire [DW:0] xw_s4;
   wire [PW-1:0] nu_last_s4;
@@ -247,6 +249,7 @@ module ao_setup #(
       .reg_tof_bin      (reg_tof_bin),
       .dir_du_mant_s4   (du_mant_s4),
       .dir_du_exp_s4    (du_exp_s4),
+      .dir_span_s4      (span_s4),
       .dir_dv_mant_s4   (dv_mant_s4),
       .dir_dv_exp_s4    (dv_exp_s4),
       .dir_dw_mant_s4   (dw_mant_s4),
@@ -314,12 +317,12 @@ module ao_setup #(
   reg [EARLY_SLOT_W-1:0] early_slot[5:15];
   reg [MID_SLOT_W-1:0] mid_slot[5:26];
   reg [LONG_SLOT_W-1:0] long_slot[5:LAST-1];
-  reg [SLOPE_SLOT_W-1:0] slope_slot[21:LAST-1];
-  reg [LENGTH_SLOT_W-1:0] length_slot[28:LAST-1];
+  reg [SLOPE_SLOT_W-1:0] slope_slot[30:LAST-1];
+  reg [LENGTH_SLOT_W-1:0] length_slot[37:LAST-1];
 
   wire carry_write = valid_s[4];
-  wire slope_write = valid_s[20];
-  wire length_write = valid_s[27];
+  wire slope_write = valid_s[29];
+  wire length_write = valid_s[36];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,13 +356,13 @@ module ao_setup #(
     early_slot[5]   <= early_ptr;
     mid_slot[5]     <= mid_ptr;
     long_slot[5]    <= long_ptr;
-    slope_slot[21]  <= slope_ptr;
-    length_slot[28] <= length_ptr;
+    slope_slot[30]  <= slope_ptr;
+    length_slot[37] <= length_ptr;
     for (stage = 6; stage <= 15; stage = stage + 1) early_slot[stage] <= early_slot[stage-1];
     for (stage = 6; stage <= 26; stage = stage + 1) mid_slot[stage] <= mid_slot[stage-1];
     for (stage = 6; stage <= LAST - 1; stage = stage + 1) long_slot[stage] <= long_slot[stage-1];
-    for (stage = 22; stage <= LAST - 1; stage = stage + 1) slope_slot[stage] <= slope_slot[stage-1];
-    for (stage = 29; stage <= LAST - 1; stage = stage + 1)
+    for (stage = 31; stage <= LAST - 1; stage = stage + 1) slope_slot[stage] <= slope_slot[stage-1];
+    for (stage = 38; stage <= LAST - 1; stage = stage + 1)
     length_slot[stage] <= length_slot[stage-1];
   end
 
@@ -387,7 +390,7 @@ module ao_setup #(
       .clk       (clk),
       .cb_wr_en  (carry_write),
       .cb_wr_slot(early_ptr),
-      .cb_wr_data({du_mant_s4, du_exp_s4, xv_s4, xw_s4, nv_s4, nw_s4}),
+      .cb_wr_data({du_mant_s4, du_exp_s4, span_s4, xv_s4, xw_s4, nv_s4, nw_s4}),
       .cb_rd_slot(early_slot[15]),
       .cb_rd_data(early_read)
   );
@@ -552,7 +555,7 @@ module ao_setup #(
   reg [CW-1:0] va_s39;
   reg [CW-1:0] wa_s39;
   reg [TOF_C_W-1:0] tof_c_s39;
-  reg [TAIL_W-1:0] tail_s43;
+  reg [TAIL_W-1:0] tail_s44;
 
   always @(posedge clk) begin
     early_s16       <= early_read;
@@ -571,20 +574,21 @@ module ao_setup #(
     va_s39          <= plane_reads[2*PLANE_W-1-:CW];
     wa_s39          <= plane_reads[PLANE_W+CW-1:PLANE_W];
     tof_c_s39       <= tof_c_read;
-    tail_s43        <= tail_read;
+    tail_s44        <= tail_read;
   end
 
   wire [MW-1:0] du_mant_s16 = early_s16[EARLY_W-1-:MW];
   wire [EW-1:0] du_exp_s16 = early_s16[EARLY_W-MW-1-:EW];
+  wire [DW-1:0] span_s16 = early_s16[EARLY_W-MW-EW-1-:DW];
   wire [DW:0] xv_s16 = early_s16[2*PW+2*(DW+1)-1-:DW+1];
   wire [DW:0] xw_s16 = early_s16[2*PW+DW:2*PW];
   wire [PW-1:0] nv_s16 = early_s16[2*PW-1:PW];
   wire [PW-1:0] nw_s16 = early_s16[PW-1:0];
-  wire marker_s43 = tail_s43[TAIL_W-1];
-  wire marker_bad_s43 = tail_s43[TAIL_W-2];
-  wire [AO_MULT_W-1:0] mult_s43 = tail_s43[TAIL_W-3-:AO_MULT_W];
-  wire [AO_ADD_W-1:0] add_s43 = tail_s43[AO_ADD_W+1:2];
-  wire [1:0] axis_s43 = tail_s43[1:0];
+  wire marker_s44 = tail_s44[TAIL_W-1];
+  wire marker_bad_s44 = tail_s44[TAIL_W-2];
+  wire [AO_MULT_W-1:0] mult_s44 = tail_s44[TAIL_W-3-:AO_MULT_W];
+  wire [AO_ADD_W-1:0] add_s44 = tail_s44[AO_ADD_W+1:2];
+  wire [1:0] axis_s44 = tail_s44[1:0];
 
   // ===========================================================================
   // Reciprocals, stages 5 to 18
@@ -615,10 +619,12 @@ module ao_setup #(
   );
 
   // ===========================================================================
-  // Slopes and field-of-view clip, stages 17 to 27
+  // Slope estimates and field-of-view clip, stages 17 to 27
   // ===========================================================================
-  wire [SW-1:0] sv_s20;
-  wire [SW-1:0] sw_s20;
+  wire [AO_SLOPE_COARSE_W-1:0] sv_s20;
+  wire [AO_SLOPE_COARSE_W-1:0] sw_s20;
+  wire [FSW-1:0] sve_s20;
+  wire [FSW-1:0] swe_s20;
   wire [BW-1:0] fov_lo_s27;
   wire [BW-1:0] fov_hi_s27;
 
@@ -642,6 +648,8 @@ module ao_setup #(
       .clp_zero_v_s24  (zeros_s24[1]),
       .clp_zero_w_s24  (zeros_s24[0]),
       .clp_nu_last_s26 (nu_last_s26),
+      .clp_sve_s20     (sve_s20),
+      .clp_swe_s20     (swe_s20),
       .clp_sv_s20      (sv_s20),
       .clp_sw_s20      (sw_s20),
       .clp_fov_lo_s27  (fov_lo_s27),
@@ -649,32 +657,59 @@ module ao_setup #(
   );
 
   // ===========================================================================
-  // Length factor, stages 21 to 27
+  // Corrected slopes, stages 21 to 29
   // ===========================================================================
-  wire [AO_LEN_W-1:0] len_s27;
+  wire [FSW-1:0] sv_fine_s29;
+  wire [FSW-1:0] sw_fine_s29;
+  wire [ SW-1:0] sv_s29;
+  wire [ SW-1:0] sw_s29;
+
+  ao_setup_slope u_slope (
+      .clk             (clk),
+      .slp_xv_s16      (xv_s16),
+      .slp_xw_s16      (xw_s16),
+      .slp_span_s16    (span_s16),
+      .slp_rdu_mant_s16(rdu_mant_s16),
+      .slp_rdu_exp_s16 (rdu_exp_s16),
+      .slp_sve_s20     (sve_s20),
+      .slp_swe_s20     (swe_s20),
+      .slp_sv_fine_s29 (sv_fine_s29),
+      .slp_sw_fine_s29 (sw_fine_s29),
+      .slp_sv_s29      (sv_s29),
+      .slp_sw_s29      (sw_s29)
+  );
+
+  // ===========================================================================
+  // Length factor, stages 21 to 36
+  // ===========================================================================
   wire [AO_LEN_W-1:0] ilen_s27;
+  wire [AO_LEN_FINE_W-1:0] fine_s36;
+  wire [AO_LEN_W-1:0] len_s36;
 
   ao_setup_length u_length (
       .clk         (clk),
       .len_sv_s20  (sv_s20),
       .len_sw_s20  (sw_s20),
-      .len_len_s27 (len_s27),
-      .len_ilen_s27(ilen_s27)
+      .len_sv_s29  (sv_s29),
+      .len_sw_s29  (sw_s29),
+      .len_ilen_s27(ilen_s27),
+      .len_fine_s36(fine_s36),
+      .len_len_s36 (len_s36)
   );
 
-  // Slopes and L wait here for the range.
-  wire [4*SW-1:0] slope_reads;
-  wire [2*AO_LEN_W-1:0] length_reads;
+  // Corrected slopes and L wait here for the range.
+  wire [4*FSW-1:0] slope_reads;
+  wire [AO_LEN_W-1:0] length_read;
 
   ao_setup_carry #(
-      .WIDTH(2 * SW),
+      .WIDTH(2 * FSW),
       .DEPTH(SLOPE_DEPTH),
       .READS(2)
   ) u_carry_slope (
       .clk       (clk),
       .cb_wr_en  (slope_write),
       .cb_wr_slot(slope_ptr),
-      .cb_wr_data({sv_s20, sw_s20}),
+      .cb_wr_data({sv_fine_s29, sw_fine_s29}),
       .cb_rd_slot({slope_slot[LAST-1], slope_slot[35]}),
       .cb_rd_data(slope_reads)
   );
@@ -682,30 +717,28 @@ module ao_setup #(
   ao_setup_carry #(
       .WIDTH(AO_LEN_W),
       .DEPTH(LENGTH_DEPTH),
-      .READS(2)
+      .READS(1)
   ) u_carry_length (
       .clk       (clk),
       .cb_wr_en  (length_write),
       .cb_wr_slot(length_ptr),
-      .cb_wr_data(len_s27),
-      .cb_rd_slot({length_slot[LAST-1], length_slot[35]}),
-      .cb_rd_data(length_reads)
+      .cb_wr_data(len_s36),
+      .cb_rd_slot(length_slot[LAST-1]),
+      .cb_rd_data(length_read)
   );
 
-  reg [SW-1:0] sv_s36;
-  reg [SW-1:0] sw_s36;
-  reg [SW-1:0] sv_s43;
-  reg [SW-1:0] sw_s43;
-  reg [AO_LEN_W-1:0] len_s36;
-  reg [AO_LEN_W-1:0] len_s43;
+  reg [FSW-1:0] sv_fine_s36;
+  reg [FSW-1:0] sw_fine_s36;
+  reg [FSW-1:0] sv_fine_s44;
+  reg [FSW-1:0] sw_fine_s44;
+  reg [AO_LEN_W-1:0] len_s44;
 
   always @(posedge clk) begin
-    sv_s36  <= slope_reads[2*SW-1:SW];
-    sw_s36  <= slope_reads[SW-1:0];
-    sv_s43  <= slope_reads[4*SW-1:3*SW];
-    sw_s43  <= slope_reads[3*SW-1:2*SW];
-    len_s36 <= length_reads[AO_LEN_W-1:0];
-    len_s43 <= length_reads[2*AO_LEN_W-1:AO_LEN_W];
+    sv_fine_s36 <= slope_reads[2*FSW-1:FSW];
+    sw_fine_s36 <= slope_reads[FSW-1:0];
+    sv_fine_s44 <= slope_reads[4*FSW-1:3*FSW];
+    sw_fine_s44 <= slope_reads[3*FSW-1:2*FSW];
+    len_s44     <= length_read;
   end
 
   // ===========================================================================
@@ -731,45 +764,45 @@ module ao_setup #(
   );
 
   // ===========================================================================
-  // Start positions, TOF argument and record, stages 36 to 43
+  // Start positions, TOF argument and record, stages 36 to 44
   // ===========================================================================
-  wire empty_s43;
-  wire [AO_REC_W-1:0] record_s43;
+  wire empty_s44;
+  wire [AO_REC_W-1:0] record_s44;
 
   ao_setup_record u_record (
-      .clk           (clk),
-      .rec_tof_on    (tof_on),
-      .reg_tof_scale (reg_tof_scale),
-      .rec_empty_s35 (empty_s35),
-      .rec_start_s35 (start_s35),
-      .rec_steps_s35 (steps_s35),
-      .rec_ua_s35    (ua_s35),
-      .rec_um2_s35   (um2_s35),
-      .rec_neg_s35   (neg_s35),
-      .rec_sv_s36    (sv_s36),
-      .rec_sw_s36    (sw_s36),
-      .rec_len_s36   (len_s36),
-      .rec_va_s39    (va_s39),
-      .rec_wa_s39    (wa_s39),
-      .rec_tof_c_s39 (tof_c_s39),
-      .rec_axis_s43  (axis_s43),
-      .rec_sv_s43    (sv_s43),
-      .rec_sw_s43    (sw_s43),
-      .rec_mult_s43  (mult_s43),
-      .rec_add_s43   (add_s43),
-      .rec_len_s43   (len_s43),
-      .rec_empty_s43 (empty_s43),
-      .rec_record_s43(record_s43)
+      .clk            (clk),
+      .rec_tof_on     (tof_on),
+      .reg_tof_scale  (reg_tof_scale),
+      .rec_empty_s35  (empty_s35),
+      .rec_start_s35  (start_s35),
+      .rec_steps_s35  (steps_s35),
+      .rec_ua_s35     (ua_s35),
+      .rec_um2_s35    (um2_s35),
+      .rec_neg_s35    (neg_s35),
+      .rec_sv_fine_s36(sv_fine_s36),
+      .rec_sw_fine_s36(sw_fine_s36),
+      .rec_fine_s36   (fine_s36),
+      .rec_va_s39     (va_s39),
+      .rec_wa_s39     (wa_s39),
+      .rec_tof_c_s39  (tof_c_s39),
+      .rec_axis_s44   (axis_s44),
+      .rec_sv_fine_s44(sv_fine_s44),
+      .rec_sw_fine_s44(sw_fine_s44),
+      .rec_mult_s44   (mult_s44),
+      .rec_add_s44    (add_s44),
+      .rec_len_s44    (len_s44),
+      .rec_empty_s44  (empty_s44),
+      .rec_record_s44 (record_s44)
   );
 
   wire pipe_out = valid_s[LAST];
-  wire fifo_push = pipe_out && (marker_s43 || !empty_s43);
-  assign drop = pipe_out && !marker_s43 && empty_s43;
+  wire fifo_push = pipe_out && (marker_s44 || !empty_s44);
+  assign drop = pipe_out && !marker_s44 && empty_s44;
   assign set_empty_pulse = drop;
 
   // Markers carry no record. It is zeroed to keep table contents out of it.
   wire [FIFO_W-1:0] fifo_wr_data = {
-    marker_s43, marker_bad_s43, marker_s43 ? {AO_REC_W{1'b0}} : record_s43
+    marker_s44, marker_bad_s44, marker_s44 ? {AO_REC_W{1'b0}} : record_s44
   };
 
   // ===========================================================================

@@ -17,6 +17,7 @@ module ao_setup_axis #(
     reg_tof_bin,
     dir_du_mant_s4,
     dir_du_exp_s4,
+    dir_span_s4,
     dir_dv_mant_s4,
     dir_dv_exp_s4,
     dir_dw_mant_s4,
@@ -77,6 +78,7 @@ module ao_setup_axis #(
   input [AO_TOFREG_W-1:0] reg_tof_bin;
   output [MW-1:0] dir_du_mant_s4;
   output [EW-1:0] dir_du_exp_s4;
+  output [DW-1:0] dir_span_s4;
   output [MW-1:0] dir_dv_mant_s4;
   output [EW-1:0] dir_dv_exp_s4;
   output [MW-1:0] dir_dw_mant_s4;
@@ -262,6 +264,7 @@ module ao_setup_axis #(
   reg [CW-1:0] va_s4;
   reg [CW-1:0] wa_s4;
   reg [UM2_W-1:0] um2_s4;
+  reg [DW-1:0] span_s4;
   reg signed [DW:0] xv_s4;
   reg signed [DW:0] xw_s4;
   reg [PW-1:0] nu_last_s4;
@@ -279,6 +282,7 @@ module ao_setup_axis #(
     va_s4      <= va_s3;
     wa_s4      <= wa_s3;
     um2_s4     <= ua_twice + du_wide;
+    span_s4    <= adu_s3;
     xv_s4      <= neg_s3 ? -dv_wide : dv_wide;
     xw_s4      <= neg_s3 ? -dw_wide : dw_wide;
     nu_last_s4 <= nu_s3 - 1'b1;
@@ -313,6 +317,7 @@ module ao_setup_axis #(
   assign dir_va_s4         = va_s4;
   assign dir_wa_s4         = wa_s4;
   assign dir_um2_s4        = um2_s4;
+  assign dir_span_s4       = span_s4;
   assign dir_xv_s4         = xv_s4;
   assign dir_xw_s4         = xw_s4;
   assign dir_nu_last_s4    = nu_last_s4;

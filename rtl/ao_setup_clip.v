@@ -21,6 +21,8 @@ module ao_setup_clip (
     clp_zero_v_s24,
     clp_zero_w_s24,
     clp_nu_last_s26,
+    clp_sve_s20,
+    clp_swe_s20,
     clp_sv_s20,
     clp_sw_s20,
     clp_fov_lo_s27,
@@ -49,7 +51,8 @@ module ao_setup_clip (
   localparam integer CLIP_PROD_W = CLIP_X_W + MW + 1;
   localparam integer PLANE_BITS_W = DW - FW;
 
-  localparam integer SLOPE_BIAS_INT = 24;
+  localparam integer SLOPE_BIAS_INT = AO_SLOPE_EST_FRAC;
+  localparam integer COARSE_SHIFT = AO_SLOPE_EST_FRAC - 24;
   localparam [EW-1:0] SLOPE_BIAS = SLOPE_BIAS_INT[EW-1:0];
   localparam integer NEAR_EDGE_INT = -(1 << FW);
   localparam [CLIP_X_W-1:0] NEAR_EDGE = NEAR_EDGE_INT[CLIP_X_W-1:0];
@@ -80,8 +83,10 @@ module ao_setup_clip (
   input clp_zero_v_s24;
   input clp_zero_w_s24;
   input [PW-1:0] clp_nu_last_s26;
-  output [AO_SLOPE_W-1:0] clp_sv_s20;
-  output [AO_SLOPE_W-1:0] clp_sw_s20;
+  output [AO_SLOPE_FINE_W-1:0] clp_sve_s20;
+  output [AO_SLOPE_FINE_W-1:0] clp_swe_s20;
+  output [AO_SLOPE_COARSE_W-1:0] clp_sv_s20;
+  output [AO_SLOPE_COARSE_W-1:0] clp_sw_s20;
   output [BW-1:0] clp_fov_lo_s27;
   output [BW-1:0] clp_fov_hi_s27;
 
@@ -89,8 +94,8 @@ module ao_setup_clip (
   // Helpers
   // ===========================================================================
   // Left for amount >= 0, floor right otherwise. The callers' amounts never
-  // exceed 2 on the left (a K of at most 2^26, a slope below one), so three
-  // amount bits keep the shift exact.
+  // exceed 17 on the left (a K of at most 2^26, an estimate of at most 2^41),
+  // so five amount bits keep the shift exact.
   function automatic signed [SHIFT_W-1:0] scale_shift;
     input signed [SHIFT_W-1:0] value;
     input signed [EW-1:0] amount;
@@ -98,7 +103,7 @@ module ao_setup_clip (
     begin
       right = -amount;
       if (!amount[EW-1]) begin
-        scale_shift = value <<< amount[2:0];
+        scale_shift = value <<< amount[4:0];
       end else if (right > 10'd63) begin
         scale_shift = value >>> 63;
       end else begin
@@ -148,7 +153,7 @@ module ao_setup_clip (
   endfunction
 
   // ===========================================================================
-  // Stages 17 to 20: slopes sv, sw
+  // Stages 17 to 20: slope estimates, Q.40 and Q.24
   // ===========================================================================
   wire [SLOPE_PROD_W-1:0] sv_prod_s19;
   wire [SLOPE_PROD_W-1:0] sw_prod_s19;
@@ -176,8 +181,8 @@ module ao_setup_clip (
   reg signed [EW-1:0] slope_shift_s17;
   reg signed [EW-1:0] slope_shift_s18;
   reg signed [EW-1:0] slope_shift_s19;
-  reg signed [AO_SLOPE_W-1:0] sv_s20;
-  reg signed [AO_SLOPE_W-1:0] sw_s20;
+  reg signed [AO_SLOPE_FINE_W-1:0] sv_s20;
+  reg signed [AO_SLOPE_FINE_W-1:0] sw_s20;
 
   wire signed [SHIFT_W-1:0] sv_prod_wide = $signed(
       {{(SHIFT_W - SLOPE_PROD_W) {sv_prod_s19[SLOPE_PROD_W-1]}}, sv_prod_s19}
@@ -194,12 +199,15 @@ module ao_setup_clip (
     slope_shift_s18 <= slope_shift_s17;
     slope_shift_s19 <= slope_shift_s18;
 
-    sv_s20          <= sv_scaled[AO_SLOPE_W-1:0];
-    sw_s20          <= sw_scaled[AO_SLOPE_W-1:0];
+    sv_s20          <= sv_scaled[AO_SLOPE_FINE_W-1:0];
+    sw_s20          <= sw_scaled[AO_SLOPE_FINE_W-1:0];
   end
 
-  assign clp_sv_s20 = sv_s20;
-  assign clp_sw_s20 = sw_s20;
+  // The Q.24 slope is the Q.40 estimate floored, so no second shifter is needed.
+  assign clp_sve_s20 = sv_s20;
+  assign clp_swe_s20 = sw_s20;
+  assign clp_sv_s20  = sv_s20[COARSE_SHIFT+:AO_SLOPE_COARSE_W];
+  assign clp_sw_s20  = sw_s20[COARSE_SHIFT+:AO_SLOPE_COARSE_W];
 
   // ===========================================================================
   // Stages 17 to 22: plane offsets times K

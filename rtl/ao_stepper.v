@@ -69,24 +69,39 @@ module ao_stepper #(
   localparam integer TOF_IDX_W = 7;
   localparam integer TOF_FAR_BIT = TOF_IDX_W + AO_TARG_FRAC;
   localparam integer TOF_G_LSB = AO_TARG_FRAC - AO_TOF_INTERP_W;
-  localparam integer PROD_W = AO_TOF_CHORD_W + AO_TOF_INTERP_W + 1;
-  localparam integer TSUM_W = AO_TOF_VALUE_W + 3;
+  localparam integer G_LO_W = AO_TOF_INTERP_W / 2;
+  localparam integer G_HI_W = AO_TOF_INTERP_W - G_LO_W;
+  localparam integer CPROD_W = AO_TOF_CHORD_W + G_HI_W + 1;
+  localparam integer TSUM_W = AO_TOF_VALUE_W + AO_TOF_INTERP_W + 3;
   localparam integer TOF_FRAC = AO_WEIGHT_FRAC;
-  localparam integer BILP_W = 2 * ONE_W;
-  localparam integer BIL_LSB = 2 * AO_FRAC_W - (AO_BIL_W - 1);
-  localparam integer TLO_W = 13;
-  localparam integer THI_W = AO_TOFW_W - TLO_W;
-  localparam integer PLO_W = AO_BIL_W + TLO_W;
-  localparam integer PHI_W = AO_BIL_W + THI_W;
-  localparam integer WGTP_W = AO_BIL_W + AO_TOFW_W;
-  localparam integer WEIGHT_LSB = AO_BIL_W - 1;
+  localparam integer T_LO_W = 13;
+  localparam integer T_HI_W = AO_TOFW_W - T_LO_W;
+  localparam integer HPLO_W = ONE_W + T_LO_W;
+  localparam integer HPHI_W = ONE_W + T_HI_W;
+  localparam integer HSUM_W = ONE_W + AO_TOFW_W;
+  localparam integer HALF_SHIFT = AO_FRAC_W + TOF_FRAC - AO_HALF_FRAC;
+  localparam integer H_LO_W = 17;
+  localparam integer H_HI_W = AO_HALF_W - H_LO_W;
+  localparam integer WPLO_W = ONE_W + H_LO_W;
+  localparam integer WPHI_W = ONE_W + H_HI_W;
+  localparam integer WSUM_W = ONE_W + AO_HALF_W;
+  localparam integer WEIGHT_SHIFT = AO_FRAC_W + AO_HALF_FRAC - AO_WEIGHT_FRAC;
   localparam integer XW = $clog2(NX);
   localparam integer YW = $clog2(NY);
   localparam integer WORD_W = 32;
   localparam [ONE_W-1:0] FRAC_ONE = {1'b1, {AO_FRAC_W{1'b0}}};
   localparam [AO_TOFW_W-1:0] TOF_ONE = {1'b1, {TOF_FRAC{1'b0}}};
-  localparam signed [TSUM_W-1:0] TSUM_ONE = {
-    {(TSUM_W - TOF_FRAC - 1) {1'b0}}, 1'b1, {TOF_FRAC{1'b0}}
+  localparam signed [TSUM_W-1:0] TSUM_HALF = {
+    {(TSUM_W - AO_TOF_INTERP_W) {1'b0}}, 1'b1, {(AO_TOF_INTERP_W - 1) {1'b0}}
+  };
+  localparam signed [TSUM_W-AO_TOF_INTERP_W-1:0] TSUM_ONE = {
+    {(TSUM_W - AO_TOF_INTERP_W - TOF_FRAC - 1) {1'b0}}, 1'b1, {TOF_FRAC{1'b0}}
+  };
+  localparam [HSUM_W-1:0] HSUM_HALF = {
+    {(HSUM_W - HALF_SHIFT) {1'b0}}, 1'b1, {(HALF_SHIFT - 1) {1'b0}}
+  };
+  localparam [WSUM_W-1:0] WSUM_HALF = {
+    {(WSUM_W - WEIGHT_SHIFT) {1'b0}}, 1'b1, {(WEIGHT_SHIFT - 1) {1'b0}}
   };
   localparam [CRD_W-1:0] SIZE_X = NX[CRD_W-1:0];
   localparam [CRD_W-1:0] SIZE_Y = NY[CRD_W-1:0];
@@ -275,25 +290,28 @@ module ao_stepper #(
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 4: chord product, bilinear products
+  // Stage 4: chord products, bilinear factors
   // -----------------------------------------------------------------------------
-  reg                                valid_s4;
-  reg         [        AO_TAG_W-1:0] tag_s4;
-  reg                                last_s4;
-  reg         [                 1:0] axis_s4;
-  reg         [      AO_PLANE_W-1:0] plane_s4;
-  reg         [           INT_W-1:0] iv_s4;
-  reg         [           INT_W-1:0] iw_s4;
-  reg                                far_s4;
-  reg         [  AO_TOF_VALUE_W-1:0] value_s4;
-  reg signed  [          PROD_W-1:0] chord_prod_s4;
-  reg         [CORNERS*AO_BIL_W-1:0] bil_s4;
+  reg valid_s4;
+  reg [AO_TAG_W-1:0] tag_s4;
+  reg last_s4;
+  reg [1:0] axis_s4;
+  reg [AO_PLANE_W-1:0] plane_s4;
+  reg [INT_W-1:0] iv_s4;
+  reg [INT_W-1:0] iw_s4;
+  reg far_s4;
+  reg [AO_TOF_VALUE_W-1:0] value_s4;
+  reg signed [CPROD_W-1:0] chord_lo_s4;
+  reg signed [CPROD_W-1:0] chord_hi_s4;
+  reg [ONE_W-1:0] fv_s4;
+  reg [ONE_W-1:0] fw_s4;
+  reg [ONE_W-1:0] cv_s4;
+  reg [ONE_W-1:0] cw_s4;
 
-  wire signed [          PROD_W-1:0] chord_prod = chord_s3 * $signed({1'b0, interp_s3});
-  wire        [          BILP_W-1:0] bil_prod0 = cv_s3 * cw_s3;
-  wire        [          BILP_W-1:0] bil_prod1 = fv_s3 * cw_s3;
-  wire        [          BILP_W-1:0] bil_prod2 = cv_s3 * fw_s3;
-  wire        [          BILP_W-1:0] bil_prod3 = fv_s3 * fw_s3;
+  wire signed [CPROD_W-1:0] chord_lo = chord_s3 * $signed(
+      {{(G_HI_W - G_LO_W + 1) {1'b0}}, interp_s3[G_LO_W-1:0]}
+  );
+  wire signed [CPROD_W-1:0] chord_hi = chord_s3 * $signed({1'b0, interp_s3[G_LO_W+:G_HI_W]});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,21 +322,20 @@ module ao_stepper #(
   end
 
   always @(posedge clk) begin
-    tag_s4 <= tag_s3;
-    last_s4 <= last_s3;
-    axis_s4 <= axis_s3;
-    plane_s4 <= plane_s3;
-    iv_s4 <= iv_s3;
-    iw_s4 <= iw_s3;
-    far_s4 <= far_s3;
-    value_s4 <= value_s3;
-    chord_prod_s4 <= chord_prod;
-    bil_s4 <= {
-      bil_prod3[BIL_LSB+:AO_BIL_W],
-      bil_prod2[BIL_LSB+:AO_BIL_W],
-      bil_prod1[BIL_LSB+:AO_BIL_W],
-      bil_prod0[BIL_LSB+:AO_BIL_W]
-    };
+    tag_s4      <= tag_s3;
+    last_s4     <= last_s3;
+    axis_s4     <= axis_s3;
+    plane_s4    <= plane_s3;
+    iv_s4       <= iv_s3;
+    iw_s4       <= iw_s3;
+    far_s4      <= far_s3;
+    value_s4    <= value_s3;
+    chord_lo_s4 <= chord_lo;
+    chord_hi_s4 <= chord_hi;
+    fv_s4       <= fv_s3;
+    fw_s4       <= fw_s3;
+    cv_s4       <= cv_s3;
+    cw_s4       <= cw_s3;
   end
 
   // -----------------------------------------------------------------------------
@@ -331,18 +348,23 @@ module ao_stepper #(
   reg [CORNERS*BANK_W-1:0] bank_s5;
   reg [CORNERS*BANK_AW-1:0] addr_s5;
   reg [AO_TOFW_W-1:0] tofw_s5;
-  reg [CORNERS*AO_BIL_W-1:0] bil_s5;
+  reg [ONE_W-1:0] fv_s5;
+  reg [ONE_W-1:0] fw_s5;
+  reg [ONE_W-1:0] cv_s5;
+  reg [ONE_W-1:0] cw_s5;
 
-  wire signed [TSUM_W-1:0] tof_sum = $signed(
-      {3'b000, value_s4}
-  ) + {{(TSUM_W - PROD_W + AO_TOF_INTERP_W) {chord_prod_s4[PROD_W-1]}},
-       chord_prod_s4[PROD_W-1:AO_TOF_INTERP_W]};
+  // Value, both chord pieces and the rounding half in one sum
+  wire signed [TSUM_W-1:0] tof_total = $signed(
+      {3'b000, value_s4, {AO_TOF_INTERP_W{1'b0}}}
+  ) + {{(TSUM_W - CPROD_W - G_LO_W) {chord_hi_s4[CPROD_W-1]}}, chord_hi_s4, {G_LO_W{1'b0}}} +
+      {{(TSUM_W - CPROD_W) {chord_lo_s4[CPROD_W-1]}}, chord_lo_s4} + TSUM_HALF;
+  wire signed [TSUM_W-AO_TOF_INTERP_W-1:0] tof_sum = tof_total[TSUM_W-1:AO_TOF_INTERP_W];
   reg [AO_TOFW_W-1:0] tof_weight;
 
   always @(*) begin
     if (!stp_tof_en) begin
       tof_weight = TOF_ONE;
-    end else if (far_s4 || tof_sum[TSUM_W-1]) begin
+    end else if (far_s4 || tof_sum[TSUM_W-AO_TOF_INTERP_W-1]) begin
       tof_weight = {AO_TOFW_W{1'b0}};
     end else if (tof_sum > TSUM_ONE) begin
       tof_weight = TOF_ONE;
@@ -426,11 +448,14 @@ module ao_stepper #(
     bank_s5     <= bank;
     addr_s5     <= addr;
     tofw_s5     <= tof_weight;
-    bil_s5      <= bil_s4;
+    fv_s5       <= fv_s4;
+    fw_s5       <= fw_s4;
+    cv_s5       <= cv_s4;
+    cw_s5       <= cw_s4;
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 6: partial products of the corner weights
+  // Stage 6: pieces of the TOF weight times cw and fw
   // -----------------------------------------------------------------------------
   reg                       valid_s6;
   reg [       AO_TAG_W-1:0] tag_s6;
@@ -438,8 +463,12 @@ module ao_stepper #(
   reg [        CORNERS-1:0] in_image_s6;
   reg [ CORNERS*BANK_W-1:0] bank_s6;
   reg [CORNERS*BANK_AW-1:0] addr_s6;
-  reg [  CORNERS*PLO_W-1:0] prod_lo_s6;
-  reg [  CORNERS*PHI_W-1:0] prod_hi_s6;
+  reg [          ONE_W-1:0] fv_s6;
+  reg [          ONE_W-1:0] cv_s6;
+  reg [         HPLO_W-1:0] near_lo_s6;
+  reg [         HPHI_W-1:0] near_hi_s6;
+  reg [         HPLO_W-1:0] far_lo_s6;
+  reg [         HPHI_W-1:0] far_hi_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,33 +484,32 @@ module ao_stepper #(
     in_image_s6 <= in_image_s5;
     bank_s6     <= bank_s5;
     addr_s6     <= addr_s5;
-    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
-      prod_lo_s6[corner*PLO_W+:PLO_W] <= bil_s5[corner*AO_BIL_W+:AO_BIL_W] * tofw_s5[0+:TLO_W];
-      prod_hi_s6[corner*PHI_W+:PHI_W] <= bil_s5[corner*AO_BIL_W+:AO_BIL_W] * tofw_s5[TLO_W+:THI_W];
-    end
+    fv_s6       <= fv_s5;
+    cv_s6       <= cv_s5;
+    near_lo_s6  <= cw_s5 * tofw_s5[0+:T_LO_W];
+    near_hi_s6  <= cw_s5 * tofw_s5[T_LO_W+:T_HI_W];
+    far_lo_s6   <= fw_s5 * tofw_s5[0+:T_LO_W];
+    far_hi_s6   <= fw_s5 * tofw_s5[T_LO_W+:T_HI_W];
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 7: corner weights
+  // Stage 7: rounded halves T0 and T1
   // -----------------------------------------------------------------------------
-  reg                           valid_s7;
-  reg [           AO_TAG_W-1:0] tag_s7;
-  reg                           last_s7;
-  reg [            CORNERS-1:0] in_image_s7;
-  reg [     CORNERS*BANK_W-1:0] bank_s7;
-  reg [    CORNERS*BANK_AW-1:0] addr_s7;
-  reg [CORNERS*AO_WEIGHT_W-1:0] weight_s7;
+  reg valid_s7;
+  reg [AO_TAG_W-1:0] tag_s7;
+  reg last_s7;
+  reg [CORNERS-1:0] in_image_s7;
+  reg [CORNERS*BANK_W-1:0] bank_s7;
+  reg [CORNERS*BANK_AW-1:0] addr_s7;
+  reg [ONE_W-1:0] fv_s7;
+  reg [ONE_W-1:0] cv_s7;
+  reg [AO_HALF_W-1:0] near_s7;
+  reg [AO_HALF_W-1:0] far_s7;
 
-  reg [             WGTP_W-1:0] weight_prod;
-  reg [CORNERS*AO_WEIGHT_W-1:0] weight;
-
-  always @(*) begin
-    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
-      weight_prod = {{(WGTP_W - PLO_W) {1'b0}}, prod_lo_s6[corner*PLO_W+:PLO_W]} +
-          {prod_hi_s6[corner*PHI_W+:PHI_W], {TLO_W{1'b0}}};
-      weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] = weight_prod[WEIGHT_LSB+:AO_WEIGHT_W];
-    end
-  end
+  wire [HSUM_W-1:0] near_sum = {{(HSUM_W - HPLO_W) {1'b0}}, near_lo_s6}
+      + {near_hi_s6, {T_LO_W{1'b0}}} + HSUM_HALF;
+  wire [HSUM_W-1:0] far_sum = {{(HSUM_W - HPLO_W) {1'b0}}, far_lo_s6}
+      + {far_hi_s6, {T_LO_W{1'b0}}} + HSUM_HALF;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -497,7 +525,87 @@ module ao_stepper #(
     in_image_s7 <= in_image_s6;
     bank_s7     <= bank_s6;
     addr_s7     <= addr_s6;
-    weight_s7   <= weight;
+    fv_s7       <= fv_s6;
+    cv_s7       <= cv_s6;
+    near_s7     <= near_sum[HALF_SHIFT+:AO_HALF_W];
+    far_s7      <= far_sum[HALF_SHIFT+:AO_HALF_W];
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 8: pieces of the corner weights
+  // -----------------------------------------------------------------------------
+  reg                          valid_s8;
+  reg  [         AO_TAG_W-1:0] tag_s8;
+  reg                          last_s8;
+  reg  [          CORNERS-1:0] in_image_s8;
+  reg  [   CORNERS*BANK_W-1:0] bank_s8;
+  reg  [  CORNERS*BANK_AW-1:0] addr_s8;
+  reg  [   CORNERS*WPLO_W-1:0] prod_lo_s8;
+  reg  [   CORNERS*WPHI_W-1:0] prod_hi_s8;
+
+  // Corner k takes cv or fv by bit 0 and T0 or T1 by bit 1.
+  wire [    CORNERS*ONE_W-1:0] corner_frac = {fv_s7, cv_s7, fv_s7, cv_s7};
+  wire [CORNERS*AO_HALF_W-1:0] corner_half = {far_s7, far_s7, near_s7, near_s7};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= valid_s7;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s8      <= tag_s7;
+    last_s8     <= last_s7;
+    in_image_s8 <= in_image_s7;
+    bank_s8     <= bank_s7;
+    addr_s8     <= addr_s7;
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      prod_lo_s8[corner*WPLO_W+:WPLO_W] <= corner_frac[corner*ONE_W+:ONE_W]
+          * corner_half[corner*AO_HALF_W+:H_LO_W];
+      prod_hi_s8[corner*WPHI_W+:WPHI_W] <= corner_frac[corner*ONE_W+:ONE_W]
+          * corner_half[corner*AO_HALF_W+H_LO_W+:H_HI_W];
+    end
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 9: rounded corner weights
+  // -----------------------------------------------------------------------------
+  reg                           valid_s9;
+  reg [           AO_TAG_W-1:0] tag_s9;
+  reg                           last_s9;
+  reg [            CORNERS-1:0] in_image_s9;
+  reg [     CORNERS*BANK_W-1:0] bank_s9;
+  reg [    CORNERS*BANK_AW-1:0] addr_s9;
+  reg [CORNERS*AO_WEIGHT_W-1:0] weight_s9;
+
+  reg [             WSUM_W-1:0] weight_sum;
+  reg [CORNERS*AO_WEIGHT_W-1:0] weight;
+
+  always @(*) begin
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      weight_sum = {{(WSUM_W - WPLO_W) {1'b0}}, prod_lo_s8[corner*WPLO_W+:WPLO_W]}
+          + {prod_hi_s8[corner*WPHI_W+:WPHI_W], {H_LO_W{1'b0}}} + WSUM_HALF;
+      weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] = weight_sum[WEIGHT_SHIFT+:AO_WEIGHT_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s9 <= 1'b0;
+    end else begin
+      valid_s9 <= valid_s8;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s9      <= tag_s8;
+    last_s9     <= last_s8;
+    in_image_s9 <= in_image_s8;
+    bank_s9     <= bank_s8;
+    addr_s9     <= addr_s8;
+    weight_s9   <= weight;
   end
 
   // -----------------------------------------------------------------------------
@@ -506,22 +614,22 @@ module ao_stepper #(
   genvar mask_corner;
   generate
     for (mask_corner = 0; mask_corner < CORNERS; mask_corner = mask_corner + 1) begin : g_mask
-      assign stp_out_mask[mask_corner] = in_image_s7[mask_corner] &&
-          (|weight_s7[mask_corner*AO_WEIGHT_W+:AO_WEIGHT_W]);
+      assign stp_out_mask[mask_corner] = in_image_s9[mask_corner] &&
+          (|weight_s9[mask_corner*AO_WEIGHT_W+:AO_WEIGHT_W]);
     end
   endgenerate
 
-  assign stp_out_valid = valid_s7;
-  assign stp_out_tag = tag_s7;
-  assign stp_out_last = last_s7;
-  assign stp_out_bank = bank_s7;
-  assign stp_out_addr = addr_s7;
-  assign stp_out_weight = weight_s7;
+  assign stp_out_valid = valid_s9;
+  assign stp_out_tag = tag_s9;
+  assign stp_out_last = last_s9;
+  assign stp_out_bank = bank_s9;
+  assign stp_out_addr = addr_s9;
+  assign stp_out_weight = weight_s9;
   assign stp_busy = stp_active || valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5 ||
-      valid_s6 || valid_s7;
+      valid_s6 || valid_s7 || valid_s8 || valid_s9;
 
   // Fraction bits below each rounding point are dropped on purpose.
-  wire unused_low_bits = &{1'b0, arg_abs[TOF_G_LSB-1:0], chord_prod_s4[AO_TOF_INTERP_W-1:0],
-                           bil_prod0, bil_prod1, bil_prod2, bil_prod3, weight_prod, bank_sum, word};
+  wire unused_low_bits = &{1'b0, arg_abs[TOF_G_LSB-1:0], tof_total[AO_TOF_INTERP_W-1:0], near_sum,
+                           far_sum, weight_sum, bank_sum, word};
 
 endmodule

@@ -14,6 +14,7 @@ rtl/ao_setup_endpoint.v
 rtl/ao_setup_axis.v
 rtl/ao_setup_recip.v
 rtl/ao_setup_clip.v
+rtl/ao_setup_slope.v
 rtl/ao_setup_length.v
 rtl/ao_setup_window.v
 rtl/ao_setup_record.v

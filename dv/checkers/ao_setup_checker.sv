@@ -5,7 +5,7 @@ module ao_setup_checker #(
     parameter int NX         = 128,
     parameter int NY         = 128,
     parameter int NZ         = 96,
-    parameter int REC_W      = 269,
+    parameter int REC_W      = 317,
     parameter int CREDIT_W   = 6,
     parameter int FIFO_DEPTH = 32
 ) (
@@ -136,5 +136,5 @@ bind ao_setup ao_setup_checker #(
     .fifo_push      (fifo_push),
     .pipe_enter     (valid_s[1]),
     .pipe_out       (pipe_out),
-    .pipe_marker    (marker_s43)
+    .pipe_marker    (marker_s44)
 );

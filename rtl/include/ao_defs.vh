@@ -70,6 +70,7 @@ localparam integer AO_POS_W            = 44;   // stepper position, signed Q11.3
 localparam integer AO_POS_FRAC         = 32;
 localparam integer AO_SLOPE_W          = 35;   // record slope, signed Q2.32
 localparam integer AO_SLOPE_EST_FRAC   = 40;   // setup slope estimate and correction
+localparam integer AO_SLOPE_COARSE_W   = 27;   // estimate at Q2.24, for the length index
 localparam integer AO_SLOPE_FINE_W     = 43;   // corrected slope, signed Q2.40
 localparam integer AO_PLANE_W          = 8;    // plane index and step count
 localparam integer AO_FRAC_W           = 24;   // bilinear fraction
@@ -95,6 +96,7 @@ localparam integer AO_LEN_FRAC         = 16;
 localparam integer AO_LEN_FINE_W       = 31;   // refined length factor, Q1.30
 localparam integer AO_LEN_FINE_FRAC    = 30;
 localparam integer AO_TOFREG_W         = 24;   // TOF registers, unsigned Q8.16
+localparam integer AO_TOFREG_FRAC      = 16;
 localparam integer AO_MANT_W           = 25;   // float mantissa, msb set when nonzero
 localparam integer AO_EXP_W            = 10;   // float exponent, signed
 localparam integer AO_SHIFT_W          = 6;    // increment right shift
@@ -112,6 +114,11 @@ localparam integer AO_RECIP_LATENCY    = 12;
 localparam integer AO_STEP_LATENCY     = 9;
 localparam integer AO_INC_LATENCY      = 4;
 localparam integer AO_FSUM_LATENCY     = 5;
+
+// Step buffers cover the stepper latency and the push round trip, plus the
+// increment stages on the backward side, so a lane can issue every cycle.
+localparam integer AO_FWD_STEP_DEPTH   = AO_STEP_LATENCY + 3;
+localparam integer AO_BWD_STEP_DEPTH   = AO_STEP_LATENCY + AO_INC_LATENCY + 3;
 
 // Lane ports per side, one per bank class (bank mod 4)
 localparam integer AO_PORTS            = 4;
