@@ -9,7 +9,7 @@ module ao_lane_checker #(
     parameter integer BANK_W      = 4,
     parameter integer BANK_AW     = 10,
     parameter integer SENS        = 0,
-    parameter integer REC_W       = 269,
+    parameter integer REC_W       = 317,
     parameter integer STEPS_LSB   = 10,
     parameter integer PLANE_W     = 8,
     // Largest supported values, so the bounds below hold for every build
@@ -426,12 +426,12 @@ module ao_lane_checker #(
       + (CLASS_BANKS - 1) * (LANES - 1) * (LANES + 2) / 2;
   localparam int STEPS_MAX = (NX > NY) ? ((NX > NZ) ? NX : NZ) : ((NY > NZ) ? NY : NZ);
   localparam int STEP_TIME = 4 * (HEAD_WAIT + 1);
-  localparam int FWD_PIPE = 7;
-  localparam int BWD_PIPE = 11;
+  localparam int FWD_PIPE = AO_STEP_LATENCY;
+  localparam int BWD_PIPE = AO_STEP_LATENCY + AO_INC_LATENCY;
   localparam int FWD_END = FWD_PIPE + 2 + STEPS_MAX * (STEP_TIME + 1);
   localparam int BWD_END = BWD_PIPE + 2 + STEPS_MAX * (STEP_TIME + 1);
   localparam int READ_BOUND = QUEUE_DEPTH * HEAD_WAIT + RAM_LATENCY + 2;
-  localparam int SUM_LATENCY = 5;
+  localparam int SUM_LATENCY = AO_FSUM_LATENCY;
   localparam int RATIO_LATENCY = 8 + AO_FNORM_LATENCY + 2 * AO_FMUL_LATENCY + AO_RECIP_LATENCY;
   localparam int COMPLETE_BOUND = SLOTS * (FWD_END + 1) + READ_BOUND + SUM_LATENCY
       + (SLOTS * LANES + 1) + (RATIO_LATENCY + 1) + SLOTS * (BWD_END + 1);

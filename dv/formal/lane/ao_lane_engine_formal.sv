@@ -10,12 +10,14 @@ module ao_lane_engine_formal #(
     parameter int BANK_AW  = $clog2(NX * NY * NZ / BANKS),
     parameter int LANES    = 2,
     parameter int BACKWARD = 0,
-    parameter int BOUND    = 0
+    parameter int BOUND    = 0,
+    // Record width of the shared formats, checked below
+    parameter int REC_W    = 317
 ) (
     input logic             clk,
     input logic             rst_n,
     input logic             start_request,
-    input logic [    268:0] start_rec,
+    input logic [REC_W-1:0] start_rec,
     input logic [      1:0] start_tag,
     input logic             tof_en,
     input logic [     24:0] tof_value,
@@ -28,6 +30,11 @@ module ao_lane_engine_formal #(
   `include "ao_defs.vh"
 
   localparam int SERVED_W = 3;
+
+  // The stage lists below name every stepper and increment stage.
+  if (REC_W != AO_REC_W || AO_STEP_LATENCY != 9 || AO_INC_LATENCY != 4) begin : g_format_check
+    $error("harness record width or stage lists do not match ao_defs.vh");
+  end
 
   // ---------------------------------------------------------------------------
   // Stepper and its step buffer
@@ -87,8 +94,8 @@ module ao_lane_engine_formal #(
 
   // Steps in flight, oldest first: buffer head, buffer, increment stages,
   // stepper stages
-  localparam int DEPTH = (BACKWARD == 0) ? 10 : 14;
-  localparam int PIPE = (BACKWARD == 0) ? 7 : 11;
+  localparam int DEPTH = (BACKWARD == 0) ? AO_FWD_STEP_DEPTH : AO_BWD_STEP_DEPTH;
+  localparam int PIPE = (BACKWARD == 0) ? AO_STEP_LATENCY : AO_STEP_LATENCY + AO_INC_LATENCY;
   localparam int ITEMS = 1 + DEPTH + PIPE;
 
   logic [          ITEMS-1:0] item_valid;
@@ -111,7 +118,7 @@ module ao_lane_engine_formal #(
         .BANK_W (BANK_W),
         .BANK_AW(BANK_AW),
         .DATA_W (AO_WEIGHT_W),
-        .DEPTH  (10)
+        .DEPTH  (DEPTH)
     ) u_issue (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -167,7 +174,7 @@ module ao_lane_engine_formal #(
         .BANKS  (BANKS),
         .BANK_W (BANK_W),
         .BANK_AW(BANK_AW),
-        .DEPTH  (14)
+        .DEPTH  (DEPTH)
     ) u_inc (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -234,6 +241,12 @@ module ao_lane_engine_formal #(
 
   // Stepper stages, oldest first
   always_comb begin
+    item_valid[ITEMS-9] = u_stepper.valid_s9;
+    item_tag[ITEMS-9]   = u_stepper.tag_s9;
+    item_last[ITEMS-9]  = u_stepper.last_s9;
+    item_valid[ITEMS-8] = u_stepper.valid_s8;
+    item_tag[ITEMS-8]   = u_stepper.tag_s8;
+    item_last[ITEMS-8]  = u_stepper.last_s8;
     item_valid[ITEMS-7] = u_stepper.valid_s7;
     item_tag[ITEMS-7]   = u_stepper.tag_s7;
     item_last[ITEMS-7]  = u_stepper.last_s7;

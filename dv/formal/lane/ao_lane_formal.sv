@@ -12,12 +12,14 @@ module ao_lane_formal #(
     parameter int QUEUE_DEPTH = 4,
     parameter int RAM_LATENCY = 1,
     parameter int ABSTRACT    = 0,
-    parameter int COMPLETE    = 0
+    parameter int COMPLETE    = 0,
+    // Record width of the shared formats, checked below
+    parameter int REC_W       = 317
 ) (
     input logic             clk,
     input logic             rst_n,
     input logic             ctl_rec_valid,
-    input logic [    268:0] ctl_rec,
+    input logic [REC_W-1:0] ctl_rec,
     input logic [BANKS-1:0] arb_img_full,
     input logic [      3:0] ret_valid,
     input logic [ 4*43-1:0] ret_entry,
@@ -35,6 +37,10 @@ module ao_lane_formal #(
 );
 
   `include "ao_defs.vh"
+
+  if (REC_W != AO_REC_W) begin : g_format_check
+    $error("harness record width does not match ao_defs.vh");
+  end
 
   // ---------------------------------------------------------------------------
   // Sizes
@@ -427,12 +433,12 @@ module ao_lane_formal #(
       + (CLASS_BANKS - 1) * (LANES - 1) * (LANES + 2) / 2;
   localparam int STEPS_MAX = (NX > NY) ? ((NX > NZ) ? NX : NZ) : ((NY > NZ) ? NY : NZ);
   localparam int STEP_TIME = AO_PORTS * (HEAD_WAIT + 1);
-  localparam int FWD_PIPE = 7;
-  localparam int BWD_PIPE = 11;
+  localparam int FWD_PIPE = AO_STEP_LATENCY;
+  localparam int BWD_PIPE = AO_STEP_LATENCY + AO_INC_LATENCY;
   localparam int FWD_END = FWD_PIPE + 2 + STEPS_MAX * (STEP_TIME + 1);
   localparam int BWD_END = BWD_PIPE + 2 + STEPS_MAX * (STEP_TIME + 1);
   localparam int READ_BOUND = QUEUE_DEPTH * HEAD_WAIT + RAM_LATENCY + 2;
-  localparam int SUM_LATENCY = 5;
+  localparam int SUM_LATENCY = AO_FSUM_LATENCY;
   localparam int RATIO_LATENCY = 8 + AO_FNORM_LATENCY + 2 * AO_FMUL_LATENCY + AO_RECIP_LATENCY;
   localparam int FWD_MAX = AO_SLOTS * (FWD_END + 1);
   localparam int SUM_MAX = READ_BOUND + SUM_LATENCY;
