@@ -630,18 +630,18 @@ ratio unit's latency from grant to result.
    ============== =============================================================== ======
    W              LANES + M - 1 + (M - 1)(LANES - 1)(LANES + 2) / 2               2
    STEPS_MAX      largest of NX, NY and NZ                                        4
-   END_F          9 + STEPS_MAX (4 W + 5)                                         61
-   END_B          13 + STEPS_MAX (4 W + 5)                                        65
+   END_F          11 + STEPS_MAX (4 W + 5)                                        63
+   END_B          15 + STEPS_MAX (4 W + 5)                                        67
    RATIO_LATENCY  8 + AO_FNORM_LATENCY + 2 AO_FMUL_LATENCY + AO_RECIP_LATENCY     25
-   COMPLETE_BOUND 4 (END_F + 1) + QUEUE_DEPTH W + RAM_LATENCY + 7 + 4 LANES + 1   563
+   COMPLETE_BOUND 4 (END_F + 1) + QUEUE_DEPTH W + RAM_LATENCY + 7 + 4 LANES + 1   579
                   + RATIO_LATENCY + 1 + 4 (END_B + 1)
    ============== =============================================================== ======
 
-The constants 9 and 13 are the stepper stages (7), and the stepper and
-increment stages (11), plus two, and 7 is the return register and output
+The constants 11 and 15 are the stepper stages (9), and the stepper and
+increment stages (13), plus two, and 7 is the return register and output
 register of the read path plus the five cycles from the last image return to
-the completed forward sum. The bound is 36,379 cycles at the pnr size and
-144,668 cycles at the full size. It is proved at the formal size by the lane
+the completed forward sum. The bound is 36,395 cycles at the pnr size and
+144,684 cycles at the full size. It is proved at the formal size by the lane
 proof (``make formal``) and checked in every simulation.
 
 When CTRL.RUN is cleared and no marker has been taken, the state moves to

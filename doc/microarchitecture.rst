@@ -27,7 +27,8 @@ those of the interface specification, section 6.
    ao_setup_endpoint  ept\_          crystal tables and endpoint lookup
    ao_setup_axis      dir\_          direction, dominant axis, normalization
    ao_setup_recip     inv\_          reciprocals of the direction and K factors
-   ao_setup_clip      clp\_          slopes and field-of-view clip
+   ao_setup_clip      clp\_          slope estimates and field-of-view clip
+   ao_setup_slope     slp\_          slope residuals and corrected slopes
    ao_setup_length    len\_          length factor and its inverse
    ao_setup_window    win\_          TOF window clip and step range
    ao_setup_record    rec\_          start positions, TOF argument, ray record
@@ -156,8 +157,8 @@ Table write bus (from ao_regs, also to the lanes): ``reg_tbl_wr``,
 ``reg_tbl_sel`` (AO_TBL_*), ``reg_tbl_addr`` (10 bits, entry index),
 ``reg_tbl_data`` (32 bits).
 
-The setup pipeline has 43 stages, counted from the cycle after the second
-table read, and the record enters the output FIFO at the end of stage 43. It
+The setup pipeline has 44 stages, counted from the cycle after the second
+table read, and the record enters the output FIFO at the end of stage 44. It
 is split into the units below. ``ao_setup`` holds the intake and credits, the
 stage valids, the carried-field buffers and the output FIFO, and wires the
 units together.
@@ -171,10 +172,11 @@ units together.
    ao_setup_axis      2 to 4     differences, dominant axis, renaming, norm() of
                                  the direction, midpoint, TOF center
    ao_setup_recip     5 to 18    recip() of the direction, K factors for the clip
-   ao_setup_clip      17 to 27   slopes sv, sw and the field-of-view plane range
-   ao_setup_length    21 to 27   length factor L and its inverse from the slopes
+   ao_setup_clip      17 to 27   slope estimates and the field-of-view plane range
+   ao_setup_slope     21 to 29   residuals, corrections, slopes at Q.40 and Q.32
+   ao_setup_length    21 to 36   L0 and IL from the estimates, Newton step to LF
    ao_setup_window    28 to 35   TOF window clip, step range, empty test
-   ao_setup_record    36 to 43   start positions, TOF argument and step, record
+   ao_setup_record    36 to 44   start positions, TOF argument and step, record
    ================== ========== ===============================================
 
 Each unit's ports carry the stage at which they are valid as their suffix.
@@ -192,20 +194,20 @@ listed in the next table.
    ============= ======= ============= ======= =====================================
    Buffer        Written Read at       Entries Fields
    ============= ======= ============= ======= =====================================
-   early         5       15            6       norm(\|du\|), xv, xw, NV, NW
+   early         5       15            6       norm(\|du\|), \|du\|, xv, xw, NV, NW
    flips         5       21            11      direction flips of v and w
    zeros         5       23            11      dv and dw zero
    nu            5       25            11      NU - 1
    tof_cn        5       26            11      signed TOF center
-   plane         5       15, 38        19      va, wa
-   ua            5       21, 34        19      ua
-   um2           5       29, 34        19      2 ua + du
-   neg           5       34            19      du negative
-   empty         5       33            19      degenerate direction
-   tof_c         5       38            19      TOF center
-   tail          5       42            19      marker flags, mult, add, axis
-   slope         21      35, 42        11      sv, sw
-   length        28      35, 42        8       L
+   plane         5       15, 38        20      va, wa
+   ua            5       21, 34        20      ua
+   um2           5       29, 34        20      2 ua + du
+   neg           5       34            20      du negative
+   empty         5       33            20      degenerate direction
+   tof_c         5       38            20      TOF center
+   tail          5       43            20      marker flags, mult, add, axis
+   slope         29      35, 43        8       corrected slopes sv40, sw40
+   length        36      43            4       L
    ============= ======= ============= ======= =====================================
 
 No stage holds more than one level of multiplication.

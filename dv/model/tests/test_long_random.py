@@ -108,11 +108,13 @@ def test_floor_covers_the_precision_bound():
     model.image = [512] * model.size.nvox
     word = wd.event_word(0, 0, 0, 128, 0, 1 << 20, 0)
     floor = lr.floor_for(model, [word])
-    bound = lr.LENGTH_MAX * 6e-5 * 2 ** 10 * 32 * 0.5
+    bound = lr.LENGTH_MAX * lr.PRECISION * 32 * 0.5
     assert bound * 2 ** 20 <= floor < bound * 2 ** 20 + 1
     model.image[5] = 65535
+    # every image at IMG_FRAC 10 fits for factors up to 1.25, not up to 15
+    lr.floor_for(model, [wd.put(word, wd.MULT, 5 << 18)])
     with pytest.raises(cs.CaseError):
-        lr.floor_for(model, [wd.put(word, wd.MULT, 3 << 20)])
+        lr.floor_for(model, [wd.put(word, wd.MULT, 15 << 20)])
 
 
 # -----------------------------------------------------------------------------
