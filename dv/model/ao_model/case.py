@@ -1276,3 +1276,7 @@ BUILDERS.update(table_cases.BUILDERS)
 from . import zero_cases  # noqa: E402
 
 BUILDERS.update(zero_cases.BUILDERS)
+
+from . import contrast_case  # noqa: E402
+
+BUILDERS.update(contrast_case.BUILDERS)

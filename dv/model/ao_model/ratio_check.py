@@ -68,7 +68,7 @@ def compare(expected, observed):
     if len(expected) != len(observed):
         raise RatioError("%d resets expected, %d seen by the monitor"
                          % (len(expected), len(observed)))
-    figures = dict(events=0, compared=0, worst=0.0, over=0)
+    figures = dict(events=0, compared=0, worst=0.0, over=0, below_floor=0)
     for index, ((kind, entries), seen) in enumerate(zip(expected, observed)):
         pending = collections.defaultdict(list)
         for key, img_frac, floor, forward in entries:
@@ -82,6 +82,7 @@ def compare(expected, observed):
             figures["events"] += 1
             mult = key[1] / 2.0 ** 20
             if mult * forward <= floor / 2.0 ** 20:
+                figures["below_floor"] += 1
                 continue
             error = abs(fixed_forward(key, img_frac) - forward) / forward
             figures["compared"] += 1

@@ -72,7 +72,7 @@ IMAGE_BASE = 0x000000
 ACC_BASE = 0x800000
 
 Record = namedtuple("Record", "axis start steps pv pw sv sw targ tstep length "
-                    "mult add")
+                    "mult add inv_length")
 
 
 def _limit(name, value):
@@ -490,7 +490,7 @@ class Model:
             targ = 0
             tstep = 0
         return Record(axis, start, hi - lo + 1, pv, pw, sv, sw, targ, tstep,
-                      length, mult, add)
+                      length, mult, add, inv_length)
 
     # -------------------------------------------------------------------------
     # Steps and weights

@@ -3,7 +3,6 @@
 # =============================================================================
 from . import case as cs
 from . import events as ev
-from . import numerics as fp
 from . import transaction as tm
 from . import words as wd
 
@@ -29,11 +28,7 @@ def window_terms(model, ends):
     model.reg["OPTIONS"] = options
     if rec is None:
         return None
-    q = min((rec.sv * rec.sv + rec.sw * rec.sw) >> 34, 32767)
-    k = q >> 9
-    f = q & 511
-    inv_length = fp.ILTAB[k] + (((fp.ILTAB[k + 1] - fp.ILTAB[k]) * f) >> 9)
-    return (rec.start, rec.start + rec.steps - 1, inv_length, ua + ub,
+    return (rec.start, rec.start + rec.steps - 1, rec.inv_length, ua + ub,
             ub < ua)
 
 
