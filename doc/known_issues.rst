@@ -63,15 +63,20 @@ known issue and does not fail ``make test``.
                                                       figures move by 100 ps or more between runs and serve only
                                                       to rank paths. The routed figures of ``make pnr`` (+288 ps
                                                       at WC) are the measure.
-   5    Per-event accuracy holds under the FLOOR rule The 2^-10 target holds where FLOOR follows the rule of the
-        only                                          interface specification, section 6.8. The largest FLOOR is
-                                                      16 counts, so the rule can be kept at the pnr size only
-                                                      while the largest voxel stays below about 3.7. With the
-                                                      reset value of FLOOR, an updated image with a wide spread
-                                                      of voxel values gave two of 20,000 events above FLOOR
-                                                      whose model forward sums missed 2^-10 against float64 (1.5
-                                                      x 10^-3 and 1.2 x 10^-3). ``top_long_random`` therefore
-                                                      sets FLOOR by the rule for each subset.
+   5    Per-event accuracy needs FLOOR by the rule    The 2^-10 target holds where FLOOR follows the rule of the
+                                                      interface specification, section 6.8, which now asks S >=
+                                                      4.8 x 10^-4 n x_max, 125 times below the former 0.06 n
+                                                      x_max. With factors up to 1.25 the rule stays within the
+                                                      largest FLOOR of 16 counts for every image at IMG_FRAC 8
+                                                      or more at the pnr size and 10 or more at the full size.
+                                                      A coarser image scale, a larger factor or a FLOOR below the
+                                                      rule can still let an event above FLOOR miss the target.
+                                                      ``top_contrast`` (hot sphere 100 times its background, two
+                                                      subsets, FLOOR by the rule) compares 7,695 of 8,000 events
+                                                      against float64, worst 7.9 x 10^-6, and clamps 2.8% and
+                                                      4.7% of the events of its two subsets. The same case on the
+                                                      former formats gives 1.9 x 10^-4 at the same FLOOR, which
+                                                      the former rule could not program (249 counts).
    6    Sens build not laid out                       The sens build is synthesized at the pnr size (``make
                                                       synth-sens-pnr``, layout estimate met by 17 ps) but has
                                                       not been through layout. Its lane scale now takes its
@@ -96,10 +101,7 @@ known issue and does not fail ``make test``.
                                                       bound, that a ratio offer is granted within LANES cycles
                                                       and that the ratio result returns after a fixed latency.
                                                       Those three assumptions and the ratio unit's idle flag are
-                                                      checked in simulation only. The stepper, increment and
-                                                      forward-sum latencies in the lane harnesses and checker
-                                                      are written as numbers, so a longer pipeline there must be
-                                                      followed by hand.
+                                                      checked in simulation only.
    10   Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
                                                       read past its depth) are waived, because the faulted value
                                                       is never read. M126 (exponent of a zero normalize result
@@ -122,6 +124,10 @@ known issue and does not fail ``make test``.
                                                       buffers (5,847 flops against 9,215 for the delay lines),
                                                       but the multiplies cut into pieces added pipeline flops,
                                                       so the setup holds 19,653 flops against 20,152 before.
+                                                      The precision rework adds the slope correction, the
+                                                      length's Newton step and wider record fields, and the
+                                                      setup has not been synthesized since, so its new flop
+                                                      count is not known.
    13   Throughput runs outside CI                    ``make throughput`` builds the full size in Verilator,
                                                       writes the 100,000-event case and runs it, and ``make
                                                       throughput-pnr`` took 4.7 minutes with four build jobs, so
@@ -140,4 +146,12 @@ known issue and does not fail ``make test``.
                                                       always ready). Every output word and counter still equals
                                                       the model. The three throughput cases with the default
                                                       energy window pass at 1.07 to 1.09 words a cycle.
+   19   Precision rework not synthesized              The corrected slopes, the length's Newton step, the
+                                                      nine-stage stepper with pieced weight products and the
+                                                      wider record have not been through synthesis, layout or
+                                                      equivalence. Every multiply was cut by hand to pieces of
+                                                      about 25 x 17 bits a stage or less, but the synthesis,
+                                                      layout and equivalence figures of the README and the
+                                                      Synthesis and Timing notes belong to the RTL before the
+                                                      rework.
    ==== ============================================= ==========================================================

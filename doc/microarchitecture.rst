@@ -291,6 +291,30 @@ the arbiter takes every push it is offered.
 Other lane inputs: ``ctl_rec_valid[l]``, ``ctl_rec``, the table write bus
 (TOF table), ``reg_tof_en`` and, in the sens build, ``reg_acc_frac``.
 
+A stepper takes AO_STEP_LATENCY = 9 stages from a step to its corner
+weights, listed below. Each product of the weights is cut into two pieces
+of at most 25 x 17 bits, and the sum of the pieces and the rounding half
+take the next stage. The increment adds AO_INC_LATENCY = 4 stages on the
+backward side, and the step buffers hold AO_STEP_LATENCY + 3 and
+AO_STEP_LATENCY + AO_INC_LATENCY + 3 steps, so a stepper can issue every
+cycle.
+
+.. table:: Stepper stages
+
+   ===== ==========================================================
+   Stage Work
+   ===== ==========================================================
+   1     integer and fraction split, TOF distance and table index
+   2     TOF table read of the entry and the next one
+   3     chord, bilinear complements
+   4     chord times the two halves of the interpolation fraction
+   5     TOF weight with rounding and clamp, bounds, banks, addresses
+   6     pieces of cw x t and fw x t
+   7     T0 and T1, rounded
+   8     pieces of the four corner products
+   9     corner weights, rounded
+   ===== ==========================================================
+
 In the sens build ``ao_lane_scale`` forms the scale of each accepted record
 in five stages. Three stages take mult x L from piece products in
 ``ao_setup_mul``, one stage normalizes the product, and the last registers

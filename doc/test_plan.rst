@@ -153,6 +153,11 @@ ready stalls on the outputs, unless the table says otherwise.
                                   and endpoints coincide, with and without TOF
    top_sens_scale_zero            sens build with SENS_SCALE = 0, mult zero and a scale
                                   above the largest mantissa
+   top_contrast                   cylinder with a hot sphere 100 times its background, image
+                                  loaded at that contrast, two subsets each with FLOOR set by
+                                  the precision rule from the current image, the second on
+                                  the updated image, every event above FLOOR against float64
+                                  at 2^-10 and the clamped fraction reported
    ============================== ===========================================================
 
 ``make regress SEEDS=N`` runs ``top_long_random`` on N further seeds, from
@@ -205,6 +210,8 @@ Anchoveta-OSEM Interface Specification.
    update, zero sensitivity,      6.7    top_smoke_*, top_saturate      cp_update_saturated
    update saturation
    pass-through sweep             6.7    top_markers, top_dirty_flag    cp_sweep_mode.pass
+   precision bound and FLOOR rule 6.8    top_contrast, top_long_random,
+                                         every recon case (ratio check)
    control states and order       7.1    top_control_modes,             cg_control.cp_state,
                                          top_markers                    cg_control.cp_transition
    barrier, drain, RUN clear      7.2    top_smoke_4lane,               cp_marker_lanes_busy
