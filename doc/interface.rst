@@ -530,21 +530,22 @@ largest voxel x_max of the image, in the units of section 6.4 with a corner
 weight of one written as one.
 
 The reciprocal recip() is within 2^-23 of 1/D in relative terms, so the
-residual of a slope is below 2^17 D and the corrected slope s40 is within
-1.02 x 2^-40 of dv/du. The record slope adds at most 2^-33. Crystal
-coordinates lie within 2^11 voxels, so a start position is within 4 x 10^-9
-voxel and a position after at most 127 further steps within 1.9 x 10^-8. The
-term 2^7 rounds the bilinear fraction, which adds at most 2^-25. Bilinear
-interpolation changes by at most x_max per voxel of movement on each axis.
+residual of a slope is at most (2^17 + 1) D in magnitude and the corrected
+slope s40 is within 1.02 x 2^-40 of dv/du. The record slope adds at most
+2^-33. Crystal coordinates lie within 2^11 voxels, so a start position is
+within 4 x 10^-9 voxel and a position after at most 127 further steps within
+1.9 x 10^-8. The term 2^7 rounds the bilinear fraction, which adds at most
+2^-25. Bilinear interpolation changes by at most x_max per voxel of movement
+on each axis.
 
 The TOF table of section 6.1 changes by at most 0.0144 per table unit. LF is
-within 10^-8 of L in relative terms, because L0 and IL are within 7.6 x
-10^-5 and one Newton step squares that error. A TOF argument therefore drifts
-by 2^-25 at the start, by 2^-25 a step from the rounded tstep, and by 10^-8
-times its distance from the LOR midpoint in table units, which is at most
-128 + TOF_LIMIT x TOF_BIN x TOF_SCALE (986 units with the settings of 200 ps
-and 2 mm voxels). The interpolation fraction g and the rounding of t add 1.4
-x 10^-8 and 3 x 10^-8.
+within 10^-8 of L in relative terms, because L0 and IL are within 7.6 x 10^-5
+and one Newton step squares that error. A TOF argument therefore drifts by
+2^-25 + 2^-30 TOF_SCALE at the start, by 2^-25 a step from the rounded tstep,
+and by 10^-8 times its distance from the LOR midpoint in table units, which is
+at most 128 + TOF_LIMIT x TOF_BIN x TOF_SCALE (986 units for TOF_LIMIT = 511,
+a TOF_BIN of a quarter voxel and the TOF_SCALE of 200 ps and 2 mm voxels). The
+interpolation fraction g and the rounding of t add 1.4 x 10^-8 and 3 x 10^-8.
 
 .. table:: Error of one step, in units of x_max
 
@@ -558,7 +559,7 @@ x 10^-8 and 3 x 10^-8.
    ============================================ ===================
 
 A forward sum over n steps is therefore within 4.6 x 10^-7 n x_max of its
-float64 value. The record's L is rounded to 2^-17, which adds that much in
+float64 value, and within 2.2 x 10^-7 n x_max without TOF. The record's L is rounded to 2^-17, which adds that much in
 relative terms to mult x L x S. The relative target of 2^-10 is met wherever
 
 .. code-block:: text
@@ -574,8 +575,7 @@ is that dimension. An image of 16-bit voxels with IMG_FRAC fraction bits has
 x_max below 2^(16 - IMG_FRAC), so the rule stays within the largest FLOOR of
 16 counts for every image at IMG_FRAC 8 or more at the pnr size (N = 32) and
 at IMG_FRAC 10 or more at the full size (N = 128). A factor up to the field
-maximum of 16 needs four more fraction bits. Without TOF the bound is 2.2 x
-10^-7 n x_max a step.
+maximum of 16 needs four more fraction bits.
 
 7 Control, Ordering and Errors
 ==============================

@@ -98,8 +98,8 @@ routed netlist exists.
 |---|---|---|---|
 | Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | not measured on the release RTL (the run did not finish); 10.931 cycles an event on the previous RTL | `make throughput` |
 | Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.107 cycles an event | `make throughput-pnr` |
-| Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 5.8e-4, under the FLOOR rule | `make test` |
-| Image after one subset against float64, inside the FOV | 0.1% RMS | 0.024% | `make test` |
+| Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 2.1e-5 (`top_corners`), FLOOR by the rule of the specification | `make test` |
+| Image after one subset against float64, inside the FOV | 0.1% RMS | 0.023% (`top_smoke_4lane`) | `make test` |
 | Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (`top_rejects_robust`) |
 | Synthesis at the pnr size, recon build, layout estimate | 384 MHz | +27 ps slack, 568,793 cells, 109 macros | `make synth-pnr` |
 | Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +17 ps slack, 368,634 cells, 82 macros | `make synth-sens-pnr` |
@@ -128,8 +128,9 @@ and unbuilt feature with its reason. The main ones are the full-size
 throughput run, which does not finish on the release RTL, the equivalence
 proof, which covers every unit synthesized alone but not the flat netlist
 that layout takes, the open mutant M126, the sens build, which has not been
-through layout, and the per-event precision target, which holds under the
-FLOOR rule of the specification only.
+through layout, the per-event precision target, which holds where FLOOR
+follows the rule of the specification, and the precision rework of the
+setup and stepper, which has not been synthesized yet.
 
 ## Tools
 
