@@ -288,8 +288,8 @@ without a lost cycle.
    ============== ============== ============ ==========================================
 
 A queue entry holds the opener and both ends of its interval, t0 + DELAY and
-t0 + DELAY + WINDOW, computed when the opener is written (DELAY + WINDOW is
-registered). Every interval test is therefore one subtraction. With the
+t0 + DELAY + WINDOW, computed by a two-input and a three-input adder when the
+opener is written. Every interval test is therefore one subtraction. With the
 default OPENER_DEPTH of 32 the queue holds 3,456 bits in flops. A queue over
 4,096 bits (OPENER_DEPTH of 38 or more) goes behind ``ao_ram_1r1w``, and a
 three-entry prefetch buffer in flops hides the RAM's read cycle, so the head

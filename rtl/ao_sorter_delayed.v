@@ -80,19 +80,6 @@ module ao_sorter_delayed #(
   // ---------------------------------------------------------------------------
   // Opener queue
   // ---------------------------------------------------------------------------
-  // DELAY + WINDOW is registered, so each interval end is one add from the
-  // opener. It only changes while the block is empty.
-  reg [TIME_W-1:0] dly_span;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dly_span <= {TIME_W{1'b0}};
-    end else begin
-      dly_span <= {{(TIME_W - AO_SO_DELAY_W) {1'b0}}, cfg_delay} +
-          {{(TIME_W - AO_SO_WINDOW_W) {1'b0}}, cfg_window};
-    end
-  end
-
   wire [TIME_W-1:0] dly_op_time;
   wire [OQ_W-1:0] dly_op_entry;
   wire dly_oq_full;
@@ -103,7 +90,8 @@ module ao_sorter_delayed #(
 
   assign dly_op_time = op_elem[AO_EL_TIME_LSB+:TIME_W];
   assign dly_op_entry = {
-    dly_op_time + dly_span,
+    dly_op_time + {{(TIME_W - AO_SO_DELAY_W) {1'b0}}, cfg_delay} +
+        {{(TIME_W - AO_SO_WINDOW_W) {1'b0}}, cfg_window},
     dly_op_time + {{(TIME_W - AO_SO_DELAY_W) {1'b0}}, cfg_delay},
     op_elem[AO_MEMBER_W-1:0]
   };
