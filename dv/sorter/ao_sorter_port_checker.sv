@@ -211,6 +211,65 @@ module ao_sorter_port_checker #(
     $error("AXI4-Lite read error with data %08h", s_axil_rdata);
   end
 
+  // ---------------------------------------------------------------------------
+  // Interrupt
+  // ---------------------------------------------------------------------------
+  // IRQ_ENABLE is followed through the writes that were answered OKAY with
+  // every strobe set; a write with other strobes leaves it unknown here. A
+  // STICKY read answered while no write is open shows bits that stay set
+  // until a write clears them, so irq must be high if any of them is enabled.
+  localparam logic [11:0] ADDR_STICKY = 12'h014;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h018;
+
+  logic [11:0] write_addr;
+  logic [31:0] write_data;
+  logic [ 3:0] write_strb;
+  logic [11:0] read_addr;
+  logic [ 4:0] irq_enable;
+  logic        irq_enable_known;
+
+  always @(posedge aclk or negedge aresetn) begin
+    if (!aresetn) begin
+      irq_enable       <= '0;
+      irq_enable_known <= 1'b1;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) write_addr <= s_axil_awaddr;
+      if (s_axil_wvalid && s_axil_wready) begin
+        write_data <= s_axil_wdata;
+        write_strb <= s_axil_wstrb;
+      end
+      if (s_axil_arvalid && s_axil_arready) read_addr <= s_axil_araddr;
+      if (s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b00 &&
+          {write_addr[11:2], 2'b00} == ADDR_IRQ_ENABLE) begin
+        irq_enable       <= write_data[4:0];
+        irq_enable_known <= write_strb == 4'hf;
+      end
+    end
+  end
+
+  wire write_open = aw_taken != b_taken || w_taken != b_taken;
+
+  irq_enabled_a :
+  assert property (@(posedge aclk) disable iff (quiet)
+      irq_enable_known && irq_enable == '0 && !write_open && $past(
+      !write_open
+  ) |-> !irq)
+  else begin
+    failures++;
+    $error("irq high while IRQ_ENABLE is zero");
+  end
+
+  irq_sticky_a :
+  assert property (@(posedge aclk) disable iff (quiet)
+      s_axil_rvalid && s_axil_rready && s_axil_rresp == 2'b00 && !write_open &&
+      {read_addr[11:2], 2'b00} == ADDR_STICKY && irq_enable_known &&
+      (s_axil_rdata[4:0] & irq_enable) != '0 |-> irq)
+  else begin
+    failures++;
+    $error("irq low while STICKY %02h holds a bit of IRQ_ENABLE %02h", s_axil_rdata[4:0],
+           irq_enable);
+  end
+
 endmodule
 
 // =============================================================================
