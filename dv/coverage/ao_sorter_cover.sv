@@ -30,7 +30,6 @@ module ao_sorter_cover #(
     input wire [          1:0] r_resp,
     input wire                 r_valid,
     input wire                 r_ready,
-    input wire                 opener_full,
     input wire                 irq
 );
 
@@ -225,7 +224,6 @@ module ao_sorter_cover #(
       bins pair = {AO_OW_KIND_EVENT}; bins mark = {AO_OW_KIND_MARKER};
     }
     cp_delayed_word: coverpoint (delayed_valid && delayed_ready) iff (aresetn) {bins seen = {1'b1};}
-    cp_opener_full: coverpoint opener_full iff (aresetn) {bins seen = {1'b1};}
   endgroup
 
   covergroup cg_sorter_counters @(posedge clk);
@@ -329,6 +327,30 @@ bind ao_sorter ao_sorter_cover #(
     .r_resp       (s_axil_rresp),
     .r_valid      (s_axil_rvalid),
     .r_ready      (s_axil_rready),
-    .opener_full  (1'b0),
     .irq          (irq)
+);
+
+// =============================================================================
+// Opener queue
+// =============================================================================
+// The queue's full flag is taken under the name that the delayed window's
+// checker binds.
+module ao_sorter_delayed_cover (
+    input wire clk,
+    input wire rst_n,
+    input wire queue_full
+);
+
+  covergroup cg_sorter_delayed @(posedge clk);
+    cp_opener_full: coverpoint queue_full iff (rst_n) {bins seen = {1'b1};}
+  endgroup
+
+  cg_sorter_delayed delayed_cover = new;
+
+endmodule
+
+bind ao_sorter_delayed ao_sorter_delayed_cover u_delayed_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .queue_full(dly_oq_full)
 );
