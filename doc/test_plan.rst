@@ -565,6 +565,9 @@ own ``stall`` commands say otherwise.
    sorter_long_random             generated singles in three acquisitions, one per policy,
                                   random registers, stalls, RUN pauses and 1 % faults of
                                   every class
+   sorter_resync                  3,000 generated singles with 3 % faults of every class at
+                                  RESYNC_LENGTH = 1, so that every order failure
+                                  resynchronizes its input
    sorter_throughput_all          32,000 singles with no gaps and outputs always ready, policy
                                   all, at least 0.95 words taken a cycle
    sorter_throughput_discard      the same under policy discard
@@ -599,7 +602,9 @@ own ``stall`` commands say otherwise.
 The sorter's cover points are covergroups in ``ao_sorter_cover``, which is
 bound to ``ao_sorter`` in the coverage build. It sees the ports alone: the
 single words taken, the output words, and the register accesses with their
-answers. A counter event counts as reached when a low-word read of its
+answers. The full flag of the opener queue is the one internal signal, taken
+by ``ao_sorter_delayed_cover`` under the name that the delayed window's
+checker binds. A counter event counts as reached when a low-word read of its
 counter returns a nonzero value that differs from the last read of it, so a
 case reaches them by reading its counters. The groups are listed below.
 
@@ -612,7 +617,8 @@ case reaches them by reading its counters. The groups are listed below.
                       single of an input; a single exactly DELAY or DELAY + WINDOW after one; an
                       input time that wraps; an input held against a low tready while RUN is one
    cg_sorter_outputs  prompt and delayed words held against a low tready; a prompt pair and a
-                      time mark taken; a delayed word taken; the opener queue full
+                      time mark taken; a delayed word taken
+   cg_sorter_delayed  the opener queue full
    cg_sorter_counters each input reject class (CRC, kind, range, order, energy), timeout,
                       resynchronization and late drop; lone groups, overflows, geometry and TOF
                       rejects on each stream; time marks; a multiple discarded; a multiple
