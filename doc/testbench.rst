@@ -396,7 +396,10 @@ protocol rules at the ports: no ready and no valid output in reset and in the
 release cycle after it, no unknown handshake output or output word, valid held
 with a stable payload until ready on every stream and on B and R, B only
 after a write whose AW and W were taken, R only after a read whose AR was
-taken, and zero read data with SLVERR. Its failures count into the summary.
+taken, and zero read data with SLVERR. It also follows IRQ_ENABLE through the
+writes answered OKAY, and checks that ``irq`` is low while IRQ_ENABLE is zero
+and high when a STICKY read, with no write open, shows an enabled bit. Its
+failures count into the summary.
 
 5.2 Case Format
 ---------------
