@@ -565,9 +565,16 @@ own ``stall`` commands say otherwise.
    sorter_long_random             generated singles in three acquisitions, one per policy,
                                   random registers, stalls, RUN pauses and 1 % faults of
                                   every class
-   sorter_resync                  3,000 generated singles with 3 % faults of every class at
+   sorter_resync                  a restarted input that resynchronizes, a run of order
+                                  failures broken by a word in order and carried over a CRC
+                                  failure, an energy reject that moves its input's time,
+                                  resynchronization off
+   sorter_resync_every            3,000 generated singles with 3 % faults of every class at
                                   RESYNC_LENGTH = 1, so that every order failure
                                   resynchronizes its input
+   sorter_mark_reseed             an acquisition drained by timeouts with every window closed,
+                                  and MARK_SHIFT written with its own value and then with new
+                                  ones
    sorter_throughput_all          32,000 singles with no gaps and outputs always ready, policy
                                   all, at least 0.95 words taken a cycle
    sorter_throughput_discard      the same under policy discard
