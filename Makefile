@@ -1,6 +1,20 @@
 # =============================================================================
 # Makefile : lint, elaboration and test targets
 # =============================================================================
+
+# -----------------------------------------------------------------------------
+# Python environment
+# -----------------------------------------------------------------------------
+# Every target takes its Python from a virtual environment in the build
+# folder, with the pinned packages of dv/model/requirements.txt. The path is
+# absolute, because some recipes change folder first.
+VENV         := $(CURDIR)/build/venv
+VENV_STAMP   := $(VENV)/installed
+PYTHON       := $(VENV)/bin/python
+VENV_SYSTEM  ?= python3
+VENV_TARGETS := model-test sim-test regress coverage mutants mutants-all mutants-draw \
+                throughput throughput-pnr gls pnr-report eqcheck-units
+
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
@@ -12,7 +26,6 @@ include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 include dv/regress.mk
 
-PYTHON ?= python3
 JOBS   ?= $(shell nproc)
 BUILDS := recon sens
 # The sorter is linted at every input count it takes
@@ -22,7 +35,20 @@ SIM_BUILD ?= build/sim
 VERILATOR_LINT = verilator --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt
 SLANG_LINT     = slang --quiet -Irtl/include
 
-.PHONY: lint elab test model-test sim-test clean
+.PHONY: lint elab test model-test sim-test venv clean
+
+# -----------------------------------------------------------------------------
+# Virtual environment
+# -----------------------------------------------------------------------------
+venv: $(VENV_STAMP)
+
+$(VENV_STAMP): dv/model/requirements.txt
+	rm -rf $(VENV)
+	$(VENV_SYSTEM) -m venv $(VENV)
+	$(PYTHON) -m pip install --quiet --disable-pip-version-check -r dv/model/requirements.txt
+	touch $@
+
+$(VENV_TARGETS): $(VENV_STAMP)
 
 # -----------------------------------------------------------------------------
 # Lint every shipped build

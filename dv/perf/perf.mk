@@ -2,7 +2,6 @@
 # perf.mk : throughput measurement in Verilator
 # =============================================================================
 PERF_DIR     := build/perf
-PERF_PYTHON  ?= python3
 PERF_JOBS    ?= 8
 PERF_SEED    ?= 1
 PERF_CASE    := dv/tests/cases/throughput.json
@@ -25,12 +24,12 @@ throughput: $(PERF_DIR)/full/Vtb_top $(PERF_DIR)/cases/throughput/script.txt
 	$(PERF_DIR)/full/Vtb_top +case=$(PERF_DIR)/cases/throughput/script.txt \
 	    +seed=$(PERF_SEED) $(PERF_PLUSARGS) > $(PERF_DIR)/throughput.log 2>&1; \
 	    status=$$?; tail -n 40 $(PERF_DIR)/throughput.log; exit $$status
-	$(PERF_PYTHON) dv/perf/check_perf.py $(PERF_DIR)/throughput.log \
+	$(PYTHON) dv/perf/check_perf.py $(PERF_DIR)/throughput.log \
 	    $(PERF_DIR)/cases/throughput/summary.json
 
 $(PERF_DIR)/cases/throughput/script.txt: $(PERF_CASE) $(wildcard dv/model/ao_model/*.py) \
-                                         dv/perf/gen_throughput.py
-	PYTHONPATH=dv/model $(PERF_PYTHON) dv/perf/gen_throughput.py $(PERF_CASE) $(@D)
+                                         dv/perf/gen_throughput.py | $(VENV_STAMP)
+	PYTHONPATH=dv/model $(PYTHON) dv/perf/gen_throughput.py $(PERF_CASE) $(@D)
 
 $(PERF_DIR)/full/Vtb_top: $(PERF_DEPS)
 	mkdir -p $(@D)
@@ -43,12 +42,12 @@ throughput-pnr: $(PERF_DIR)/pnr/Vtb_top $(PERF_DIR)/cases/throughput_pnr/script.
 	$(PERF_DIR)/pnr/Vtb_top +case=$(PERF_DIR)/cases/throughput_pnr/script.txt \
 	    +seed=$(PERF_SEED) $(PERF_PLUSARGS) > $(PERF_DIR)/throughput_pnr.log 2>&1; \
 	    status=$$?; tail -n 40 $(PERF_DIR)/throughput_pnr.log; exit $$status
-	$(PERF_PYTHON) dv/perf/check_perf.py $(PERF_DIR)/throughput_pnr.log \
+	$(PYTHON) dv/perf/check_perf.py $(PERF_DIR)/throughput_pnr.log \
 	    $(PERF_DIR)/cases/throughput_pnr/summary.json
 
 $(PERF_DIR)/cases/throughput_pnr/script.txt: $(PERF_CASE) $(wildcard dv/model/ao_model/*.py) \
-                                             dv/perf/gen_throughput.py
-	PYTHONPATH=dv/model $(PERF_PYTHON) dv/perf/gen_throughput.py $(PERF_CASE) $(@D) \
+                                             dv/perf/gen_throughput.py | $(VENV_STAMP)
+	PYTHONPATH=dv/model $(PYTHON) dv/perf/gen_throughput.py $(PERF_CASE) $(@D) \
 	    --reduced
 
 $(PERF_DIR)/pnr/Vtb_top: $(PERF_DEPS)
