@@ -35,7 +35,7 @@ EQ_PARAMS    = $(shell sed -n 's/^localparam integer CFG_\([A-Z_]*\) *= *\([0-9]
 # One row per distinct module and parameter set below ao_recon at EQ_SIZE.
 eqcheck-units:
 	mkdir -p $(EQ_DIR)
-	cd $(EQ_SOURCE) && python3 $(CURDIR)/scripts/eq_units.py --top ao_recon \
+	cd $(EQ_SOURCE) && $(PYTHON) $(CURDIR)/scripts/eq_units.py --top ao_recon \
 	  --file-list rtl/recon.f --size $(EQ_SIZE) --split "$(EQ_SPLIT)" -o $(EQ_UNITS)
 
 # -----------------------------------------------------------------------------
