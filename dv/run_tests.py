@@ -4,6 +4,7 @@
 # =============================================================================
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shlex
@@ -18,6 +19,7 @@ CASE_KINDS = {"case": "ao_model.gen_case", "sorter": "ao_model.sorter.gen_case"}
 SENS_FILES = "rtl/sens.f"
 MACRO_FILES = ["dv/macros/ao_regfile_model.v", "dv/macros/fakeregfile_128x64.v",
                "dv/macros/fakeregfile_64x64.v", "dv/macros/fakeregfile_32x46.v"]
+PERF_MONITOR = "dv/perf/ao_perf_monitor.sv"
 TIMEOUT_S = 1800
 
 
@@ -88,12 +90,30 @@ def ratio_check(test, build):
     return result.returncode == 0, result.stdout + result.stderr
 
 
-def top_files(defines):
-    """Design, checkers and testbench, with the macro models when used."""
+def perf_check(test, build):
+    """Throughput figures of a throughput case against the target."""
+    source = os.path.join(ROOT, "dv", "tests", "cases",
+                          test.get("source", test["case"]) + ".json")
+    with open(source) as handle:
+        events = json.load(handle)["events"]
+    result = subprocess.run(
+        [sys.executable, os.path.join(ROOT, "dv", "perf", "check_perf.py"),
+         os.path.join(build, "logs", test["name"] + ".log"),
+         os.path.join(case_dir(build, test["case"]), "summary.json"),
+         "--min-events", str(events)],
+        cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT_S)
+    return result.returncode == 0, result.stdout + result.stderr
+
+
+def top_files(defines, perf=False):
+    """Design, checkers and testbench, with the macro models and the
+    throughput monitor when used."""
     files = ["rtl/sens.f" if "AO_SENS" in defines else TOP_FILES[0]]
     files += TOP_FILES[1:]
     if "AO_USE_MACROS" in defines:
         files += MACRO_FILES
+    if perf:
+        files.append(PERF_MONITOR)
     return files
 
 
@@ -113,7 +133,7 @@ def command(test, build):
                                                 "script.txt"))
         plusargs.append("+seed=" + test.get("seed", "1"))
     elif test["kind"] == "case":
-        files = top_files(defines)
+        files = top_files(defines, test.get("perf") == "yes")
         top = "tb_top"
         plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
                                                 "script.txt"))
@@ -150,6 +170,12 @@ def run(test, build):
                                            for p, f in summary))))
         if passed and test["kind"] == "case":
             passed, report = ratio_check(test, build)
+            text += report
+        # The check reads the log, so the run's output is written first
+        if passed and test.get("perf") == "yes":
+            with open(log_path, "w") as handle:
+                handle.write(text)
+            passed, report = perf_check(test, build)
             text += report
     except subprocess.TimeoutExpired:
         text, passed = "time-out after %d s\n" % TIMEOUT_S, False

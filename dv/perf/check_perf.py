@@ -2,6 +2,7 @@
 # =============================================================================
 # check_perf.py : throughput figures against their targets
 # =============================================================================
+import argparse
 import json
 import re
 import sys
@@ -16,13 +17,20 @@ def figure(text, pattern):
 
 
 def main(argv):
-    if len(argv) != 3:
-        sys.stderr.write("usage: check_perf.py LOG SUMMARY.json\n")
-        return 2
-    with open(argv[1]) as handle:
+    parser = argparse.ArgumentParser()
+    parser.add_argument("log")
+    parser.add_argument("summary")
+    parser.add_argument("--min-events", type=int, default=None,
+                        help="events the run must take; by default the "
+                        "count of the recorded run at the case's size")
+    args = parser.parse_args(argv[1:])
+    with open(args.log) as handle:
         text = handle.read()
-    with open(argv[2]) as handle:
+    with open(args.summary) as handle:
         summary = json.load(handle)
+    min_events = args.min_events
+    if min_events is None:
+        min_events = MIN_EVENTS[summary["size"]]
 
     failures = []
     if "TEST PASSED" not in text or re.search(r"^%Error", text, re.MULTILINE):
@@ -40,9 +48,9 @@ def main(argv):
         if events != summary["accepted"]:
             failures.append("%d events taken, model accepted %d"
                             % (events, summary["accepted"]))
-        if events < MIN_EVENTS[summary["size"]]:
+        if events < min_events:
             failures.append("%d events is under the %d required"
-                            % (events, MIN_EVENTS[summary["size"]]))
+                            % (events, min_events))
         if work[0] != summary["image_reads"]:
             failures.append("%d image reads, model %d"
                             % (work[0], summary["image_reads"]))

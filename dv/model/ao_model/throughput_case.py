@@ -6,6 +6,7 @@ import time
 
 from . import case
 from . import events as ev
+from . import long_random
 from . import transaction as tm
 from . import words as wd
 
@@ -40,6 +41,11 @@ def build(session, desc):
     marker = stream.numbered([wd.subset_marker(0)])
     generated = time.time()
 
+    # FLOOR by the precision rule, where the case asks for it, so that every
+    # event above it meets the per-event target
+    if desc.get("floor_rule"):
+        session.wr(tm.REG["FLOOR"], long_random.floor_for(model, words))
+
     # UPDATE_SHIFT is an idle register, so the inverse sensitivity is scaled
     # from a pilot run of the first events on a copy of the model.
     pilot = copy.deepcopy(model)
@@ -70,8 +76,9 @@ def build(session, desc):
     session.sticky()
     session.rd(tm.REG["SUBSET_NEXT"])
     session.counters()
-    session.end()
 
+    # The work counts go into the summary that end() writes, where the
+    # throughput check reads them.
     session.summary.update(event_work(model))
     session.summary["invsens_frac"] = frac
     session.summary["empty_range"] = model.counters[tm.CNT["EMPTY_RANGE"]]
@@ -80,6 +87,7 @@ def build(session, desc):
         generate=round(generated - started, 1),
         project=round(projected - generated, 1),
         sweep=round(time.time() - projected, 1))
+    session.end()
 
 
 BUILDERS = {"throughput": build}
