@@ -335,6 +335,9 @@ def main():
     out = os.path.join(ROOT, args.build)
     os.makedirs(os.path.join(out, "runs"), exist_ok=True)
     tests = run_tests.parse_suite(os.path.join(ROOT, args.suite))
+    # The throughput cases run the same testbench on long streams, one of
+    # them at the full size, which would need a build of its own.
+    tests = [t for t in tests if t.get("perf") != "yes"]
     if args.only:
         wanted = set(args.only.split(","))
         tests = [t for t in tests if t["name"] in wanted]
