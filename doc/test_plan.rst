@@ -158,6 +158,11 @@ ready stalls on the outputs, unless the table says otherwise.
                                   the precision rule from the current image, the second on
                                   the updated image, every event above FLOOR against float64
                                   at 2^-10 and the clamped fraction reported
+   top_throughput_full            full size at RAM latency 2, 20,000 events of the
+                                  throughput set and the sweep, no gaps or stalls, every
+                                  sweep beat against the model, throughput monitor checked
+                                  against the model's counts and 16 cycles an event
+   top_throughput_pnr             the same at the pnr size with 3,000 events
    ============================== ===========================================================
 
 ``make regress SEEDS=N`` runs ``top_long_random`` on N further seeds, from
@@ -487,10 +492,12 @@ at 194 s.
 
 The following are not checked by any test of the suite:
 
-* The throughput target of 16 cycles per event, which ``make throughput``
-  and ``make throughput-pnr`` measure outside the suite.
-* The full size in simulation, apart from the throughput run, which builds
-  it in Verilator with flop arrays rather than macros.
+* The throughput target on its full set of 100,000 events, which ``make
+  throughput`` measures outside the suite. The suite checks the target on
+  shorter sets of the same stream (``top_throughput_full`` and
+  ``top_throughput_pnr``).
+* The full size with the macro RAM wrapper. ``top_throughput_full`` and
+  ``make throughput`` run the full size with flop arrays.
 * The image read path after the arbiter, the grant wait and the fixed latency
   of the ratio unit, which the completion bound assumes, and the ratio unit's
   idle flag. These are checked in simulation only.
