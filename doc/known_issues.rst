@@ -115,8 +115,8 @@ known issue and does not fail ``make test``.
                                                       ``make formal``. ``ao_setup_recip`` has two mutants,
                                                       because it has only two distinct lines that a fault can be
                                                       drawn on.
-   11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (64
-                                                      of 119) to keep CI short. ``make mutants-all`` runs the
+   11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (66
+                                                      of 121) to keep CI short. ``make mutants-all`` runs the
                                                       whole table. Every row has been run, in batches, after the
                                                       last RTL change to its unit, but the whole table has not
                                                       been run in one go.

@@ -112,7 +112,7 @@ routed netlist exists.
 | `top_smoke_4lane` on the routed netlist from unknown values | passes | passed, 7,025 checks | `make gls` |
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
 | Test plan cover points | all | 132 of 132 | `make coverage` |
-| Mutants killed or proved equivalent | every row, at most two waived | 110 killed, 6 equivalent, 2 waived, 1 open of 119 | `make mutants-all` (run in batches) |
+| Mutants killed or proved equivalent | every row, at most two waived | 112 killed, 6 equivalent, 2 waived, 1 open of 121 | `make mutants-all` (run in batches) |
 | Proofs at the formal size | all | 31 of 31 tasks pass | `make formal` |
 
 The layout of the pnr size has a 470 x 470 um die, 57.3% utilization,
