@@ -156,8 +156,26 @@ module tb_sorter;
   // Counter deposits
   // ---------------------------------------------------------------------------
   // A deposit stands in for billions of events, so that a test can count
-  // over the top of a counter. The counter flops are not yet named in the
-  // microarchitecture, so a deposit is left pending and the script fails it.
+  // over the top of a counter. It writes the counter's flops between two
+  // edges, and the design counts on from the new value. An unmapped counter
+  // has no flops, so its deposit stays pending and the script fails it.
+  localparam int COUNTERS = 146;
+  localparam int INPUT_STRIDE = 16;
+  localparam int INPUT_CLASSES = 10;
+  localparam int GLOBAL_BASE = 128;
+
+  for (genvar k = 0; k < COUNTERS; k++) begin : g_deposit
+    if ((k < INPUT_STRIDE * INPUTS && k % INPUT_STRIDE < INPUT_CLASSES) || k >= GLOBAL_BASE)
+    begin : g_mapped
+      always @(negedge aclk) begin
+        if (script != null && script.deposit_pending && script.deposit_index == k) begin
+          u_dut.u_regs.g_counter[k].g_flop.count_q = script.deposit_value;
+          script.deposit_pending = 1'b0;
+          script.deposit_done    = 1'b1;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Run
