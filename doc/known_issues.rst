@@ -132,21 +132,14 @@ known issue and does not fail ``make test``.
                                                       writes the 100,000-event case and runs it, and ``make
                                                       throughput-pnr`` took 4.7 minutes with four build jobs, so
                                                       CI runs neither.
-   17   Sorter counter deposits                       ``sorter_counters`` fails, because the sorter testbench
-                                                      cannot write the counter flops: their hierarchical name is
-                                                      not yet given in the sorter microarchitecture (Registers
-                                                      and Counters). Its deposit commands fail, and the reads
-                                                      after them differ. The counters' carry into the high
-                                                      word, saturation and the high-word latch across a carry
-                                                      are therefore untested at the top level.
-   18   Sorter throughput with every single in the    ``sorter_throughput_open_window`` takes 0.862 words a
+   14   Sorter throughput with every single in the    ``sorter_throughput_open_window`` takes 0.862 words a
         merge                                         cycle (``make test``), below the target of 0.95 singles a
                                                       cycle, when the energy window is open so that every single
                                                       reaches the merge (32,205 singles, policy all, outputs
                                                       always ready). Every output word and counter still equals
                                                       the model. The three throughput cases with the default
                                                       energy window pass at 1.07 to 1.09 words a cycle.
-   19   Precision rework not synthesized              The corrected slopes, the length's Newton step, the
+   15   Precision rework not synthesized              The corrected slopes, the length's Newton step, the
                                                       nine-stage stepper with pieced weight products and the
                                                       wider record have not been through synthesis, layout or
                                                       equivalence. Every multiply was cut by hand to pieces of

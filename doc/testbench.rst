@@ -446,7 +446,8 @@ The commands are listed below.
    ``reset N``                     hold ``aresetn`` low for N cycles, drop
                                    every queued single word and what is left
                                    of both lists, release it and wait 2 cycles
-   ``deposit K VALUE``             write VALUE (48 bits) into counter K
+   ``deposit K VALUE``             write VALUE (48 bits) into the flops of
+                                   counter K at the next falling edge
    ``measure_start``               start counting single words taken and
                                    cycles
    ``measure_stop MIN``            print words taken a cycle since
@@ -463,7 +464,10 @@ missing one means no words and prints a note. Each sink compares every word
 it takes with the head of its list, and a word beyond the list is an error.
 
 Counters are read with ``read`` commands, the low word first and then the
-high word, as the latch rule of the counters requires. A word taken on the
+high word, as the latch rule of the counters requires. A deposit writes the
+counter's flops under the name that the sorter microarchitecture gives
+(Registers and Counters), and a deposit into an unmapped counter, which has
+no flops, fails. A word taken on the
 edge at which ``aresetn`` falls is still compared, because the lists and
 queues are dropped only just before the release. What a sink took before a
 reset was compared in order, so it is a prefix of its list.
