@@ -5,7 +5,8 @@
 module ao_sorter_delayed #(
     parameter integer MULT_MAX     = 4,
     parameter integer OPENER_DEPTH = 32,
-    parameter integer ELEM_DEPTH   = 16
+    parameter integer ELEM_DEPTH   = 16,
+    parameter integer GROUP_DEPTH  = 12
 ) (
     clk,
     rst_n,
@@ -45,9 +46,11 @@ module ao_sorter_delayed #(
 
   localparam integer END_COUNT_W = $clog2(ELEM_DEPTH + 1);
 
-  // Group buffer, at most one item a cycle
-  localparam integer OUT_DEPTH = 2;
-  localparam integer OUT_COUNT_W = 2;
+  // Group buffer, at most one item a cycle. Its depth rides out the pair
+  // former's multiples.
+  localparam integer OUT_DEPTH = GROUP_DEPTH;
+  localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam [OUT_COUNT_W-1:0] PUSH_TWO = 2;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -86,6 +89,10 @@ module ao_sorter_delayed #(
   wire dly_oq_pop;
   wire dly_oq_valid;
   wire [OQ_W-1:0] dly_oq_head;
+  wire dly_oq_pop_second;
+  wire dly_oq_valid_second;
+  wire [OQ_W-1:0] dly_oq_head_second;
+  wire dly_oq_two;
   wire dly_oq_empty;
 
   assign dly_op_time = op_elem[AO_EL_TIME_LSB+:TIME_W];
@@ -119,15 +126,19 @@ module ao_sorter_delayed #(
       .WIDTH(OQ_W),
       .DEPTH(OPENER_DEPTH)
   ) u_opener_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .q_push     (op_valid & op_ready),
-      .q_push_data(dly_op_entry),
-      .q_full     (dly_oq_full),
-      .q_pop      (dly_oq_pop),
-      .q_valid    (dly_oq_valid),
-      .q_head     (dly_oq_head),
-      .q_empty    (dly_oq_empty)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .q_push        (op_valid & op_ready),
+      .q_push_data   (dly_op_entry),
+      .q_full        (dly_oq_full),
+      .q_pop         (dly_oq_pop),
+      .q_valid       (dly_oq_valid),
+      .q_head        (dly_oq_head),
+      .q_pop_second  (dly_oq_pop_second),
+      .q_valid_second(dly_oq_valid_second),
+      .q_head_second (dly_oq_head_second),
+      .q_two         (dly_oq_two),
+      .q_empty       (dly_oq_empty)
   );
 
   // ---------------------------------------------------------------------------
@@ -137,6 +148,13 @@ module ao_sorter_delayed #(
   wire dly_eq_pop;
   wire dly_eq_valid;
   wire [AO_EL_W-1:0] dly_eq_head;
+
+  // The element FIFO is read one word at a time
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dly_eq_valid_second;
+  wire [AO_EL_W-1:0] dly_eq_head_second;
+  wire dly_eq_two;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire dly_eq_empty;
 
   assign dly_ready = ~dly_eq_full;
@@ -145,22 +163,27 @@ module ao_sorter_delayed #(
       .WIDTH(AO_EL_W),
       .DEPTH(ELEM_DEPTH)
   ) u_elem_fifo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .q_push     (dly_valid),
-      .q_push_data(dly_elem[AO_EL_W-1:0]),
-      .q_full     (dly_eq_full),
-      .q_pop      (dly_eq_pop),
-      .q_valid    (dly_eq_valid),
-      .q_head     (dly_eq_head),
-      .q_empty    (dly_eq_empty)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .q_push        (dly_valid),
+      .q_push_data   (dly_elem[AO_EL_W-1:0]),
+      .q_full        (dly_eq_full),
+      .q_pop         (dly_eq_pop),
+      .q_valid       (dly_eq_valid),
+      .q_head        (dly_eq_head),
+      .q_pop_second  (1'b0),
+      .q_valid_second(dly_eq_valid_second),
+      .q_head_second (dly_eq_head_second),
+      .q_two         (dly_eq_two),
+      .q_empty       (dly_eq_empty)
   );
 
   // ---------------------------------------------------------------------------
   // Interval tests
   // ---------------------------------------------------------------------------
-  // The open interval is held in registers, and the queue head is tested in
-  // the same cycle, so an element that closes one interval can join the next.
+  // The open interval is held in registers, and the two oldest queue entries
+  // are tested in the same cycle. An element can so close the open interval
+  // and the next one (which then holds no partner) and still join the third.
   reg dly_open;
   reg [TIME_W-1:0] dly_start;
   reg [TIME_W-1:0] dly_end;
@@ -180,6 +203,7 @@ module ao_sorter_delayed #(
   assign dly_single = dly_kind == AO_EL_KIND_SINGLE;
   assign dly_end_elem = dly_kind == AO_EL_KIND_END;
 
+  // Open interval
   wire [TIME_W-1:0] dly_open_left;
   wire [TIME_W-1:0] dly_open_into;
   wire dly_open_past;
@@ -190,6 +214,7 @@ module ao_sorter_delayed #(
   assign dly_open_past = dly_end_elem | dly_open_left[TIME_W-1];
   assign dly_open_in   = dly_single & ~dly_open_past & ~dly_open_into[TIME_W-1];
 
+  // Queue head
   wire [AO_MEMBER_W-1:0] dly_next_member;
   wire [TIME_W-1:0] dly_next_start;
   wire [TIME_W-1:0] dly_next_end;
@@ -206,41 +231,100 @@ module ao_sorter_delayed #(
   assign dly_next_past = dly_end_elem | dly_next_left[TIME_W-1];
   assign dly_next_in = dly_single & ~dly_next_past & ~dly_next_into[TIME_W-1];
 
+  // Entry behind the head
+  wire [AO_MEMBER_W-1:0] dly_after_member;
+  wire [TIME_W-1:0] dly_after_start;
+  wire [TIME_W-1:0] dly_after_end;
+  wire [TIME_W-1:0] dly_after_left;
+  wire [TIME_W-1:0] dly_after_into;
+  wire dly_after_past;
+  wire dly_after_in;
+
+  assign dly_after_member = dly_oq_head_second[AO_MEMBER_W-1:0];
+  assign dly_after_start = dly_oq_head_second[OQ_START_LSB+:TIME_W];
+  assign dly_after_end = dly_oq_head_second[OQ_END_LSB+:TIME_W];
+  assign dly_after_left = dly_after_end - dly_time;
+  assign dly_after_into = dly_time - dly_after_start;
+  assign dly_after_past = dly_end_elem | dly_after_left[TIME_W-1];
+  assign dly_after_in = dly_single & ~dly_after_past & ~dly_after_into[TIME_W-1];
+
   // ---------------------------------------------------------------------------
   // Step
   // ---------------------------------------------------------------------------
+  // An entry that is in the queue but not yet offered (a RAM read on its way)
+  // holds the step, because the element may fall in its interval.
   reg [OUT_COUNT_W-1:0] dly_out_count;
 
+  reg dly_close;
+  reg dly_lone;
+  reg dly_load_next;
+  reg dly_load_after;
+  reg dly_end_out;
+  reg dly_take;
+  reg dly_partner;
+  reg [1:0] dly_items;
+
   wire dly_room;
-  wire dly_close;
+
+  always @(*) begin
+    dly_close      = 1'b0;
+    dly_lone       = 1'b0;
+    dly_load_next  = 1'b0;
+    dly_load_after = 1'b0;
+    dly_end_out    = 1'b0;
+    dly_take       = 1'b0;
+    dly_partner    = 1'b0;
+    if (dly_open && !dly_open_past) begin
+      dly_take    = 1'b1;
+      dly_partner = dly_open_in;
+    end else begin
+      dly_close = dly_open;
+      if (dly_oq_empty) begin
+        dly_take    = 1'b1;
+        dly_end_out = dly_end_elem;
+      end else if (dly_oq_valid && !dly_next_past) begin
+        dly_load_next = 1'b1;
+        dly_take      = 1'b1;
+        dly_partner   = dly_next_in;
+      end else if (dly_oq_valid) begin
+        // The head's interval passed with no element in it
+        dly_lone = 1'b1;
+        if (!dly_oq_two) begin
+          dly_take = ~dly_end_elem;
+        end else if (dly_oq_valid_second) begin
+          dly_load_after = 1'b1;
+          dly_take       = ~dly_after_past;
+          dly_partner    = dly_after_in;
+        end
+      end
+    end
+    dly_items = {1'b0, dly_close} + {1'b0, dly_lone | dly_end_out};
+  end
+
+  assign dly_room = ({{(OUT_COUNT_W - 1) {1'b0}}, dly_items} + {1'b0, dly_out_count}) <=
+      OUT_DEPTH[OUT_COUNT_W:0];
+
+  wire dly_step;
   wire dly_load;
   wire dly_consume;
-  wire dly_end_out;
-  wire dly_partner;
-  wire dly_vacant;
+  wire [AO_MEMBER_W-1:0] dly_new_member;
+  wire [TIME_W-1:0] dly_new_start;
+  wire [TIME_W-1:0] dly_new_end;
+  wire dly_new_in;
 
-  assign dly_room = dly_out_count < OUT_DEPTH[OUT_COUNT_W-1:0];
+  assign dly_step = dly_eq_valid & dly_room;
+  assign dly_load = dly_step & (dly_load_next | dly_load_after);
+  assign dly_consume = dly_step & dly_take;
 
-  // The open interval closes on an element past its end. The next opener is
-  // loaded when the interval register is vacant, so pending intervals close
-  // one a cycle ahead of END.
-  assign dly_close = dly_eq_valid & dly_open & dly_open_past & dly_room;
-  assign dly_vacant = ~dly_open | dly_close;
-  assign dly_load = dly_eq_valid & dly_vacant & dly_oq_valid;
-  assign dly_end_out = dly_eq_valid & dly_end_elem & ~dly_open & dly_oq_empty & dly_room;
+  assign dly_new_member = dly_load_after ? dly_after_member : dly_next_member;
+  assign dly_new_start = dly_load_after ? dly_after_start : dly_next_start;
+  assign dly_new_end = dly_load_after ? dly_after_end : dly_next_end;
+  assign dly_new_in = dly_load_after ? dly_after_in : dly_next_in;
 
-  // An element is taken once no interval it can fall in remains untested
-  assign dly_consume = dly_eq_valid & (
-      (dly_open & ~dly_open_past) |
-      (dly_load & ~dly_next_past) |
-      (dly_vacant & dly_oq_empty & ~dly_end_elem) |
-      dly_end_out);
-
-  assign dly_partner = dly_load ? dly_next_in : (dly_open & dly_open_in);
-
-  assign dly_oq_pop = dly_load;
+  assign dly_oq_pop = dly_step & (dly_load_next | dly_lone);
+  assign dly_oq_pop_second = dly_step & dly_load_after;
   assign dly_eq_pop = dly_consume;
-  assign dly_end_taken = dly_end_out;
+  assign dly_end_taken = dly_step & dly_end_out;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,9 +333,9 @@ module ao_sorter_delayed #(
       dly_overflow <= 1'b0;
     end else if (dly_load) begin
       dly_open     <= 1'b1;
-      dly_count    <= dly_next_in ? COUNT_TWO : COUNT_ONE;
+      dly_count    <= dly_new_in ? COUNT_TWO : COUNT_ONE;
       dly_overflow <= 1'b0;
-    end else if (dly_close) begin
+    end else if (dly_step && dly_close) begin
       dly_open <= 1'b0;
     end else if (dly_consume && dly_partner) begin
       if (dly_count == MULT_MAX[COUNT_W-1:0]) begin
@@ -264,8 +348,8 @@ module ao_sorter_delayed #(
 
   always @(posedge clk) begin
     if (dly_load) begin
-      dly_start <= dly_next_start;
-      dly_end   <= dly_next_end;
+      dly_start <= dly_new_start;
+      dly_end   <= dly_new_end;
     end
   end
 
@@ -275,8 +359,8 @@ module ao_sorter_delayed #(
     for (member = 0; member < MULT_MAX; member = member + 1) begin
       if (dly_load) begin
         if (member == 0) begin
-          dly_members[member*AO_MEMBER_W+:AO_MEMBER_W] <= dly_next_member;
-        end else if ((member == 1) && dly_next_in) begin
+          dly_members[member*AO_MEMBER_W+:AO_MEMBER_W] <= dly_new_member;
+        end else if ((member == 1) && dly_new_in) begin
           dly_members[member*AO_MEMBER_W+:AO_MEMBER_W] <= dly_member;
         end
       end else if (dly_consume && dly_partner && (dly_count == member[COUNT_W-1:0])) begin
@@ -288,18 +372,32 @@ module ao_sorter_delayed #(
   // ---------------------------------------------------------------------------
   // Group buffer
   // ---------------------------------------------------------------------------
+  // Up to two items a cycle, the open group first
   reg [GI_W-1:0] dly_out_item[0:OUT_DEPTH-1];
 
-  wire dly_push;
   wire dly_pop;
+  wire [OUT_COUNT_W-1:0] dly_push_count;
   wire [OUT_COUNT_W-1:0] dly_out_kept;
   wire [GI_W-1:0] dly_group_item;
-  wire [GI_W-1:0] dly_push_item;
+  wire [GI_W-1:0] dly_lone_item;
+  wire [GI_W-1:0] dly_end_item;
+  wire [GI_W-1:0] dly_first_item;
+  wire [GI_W-1:0] dly_second_item;
 
   assign dly_group_item = {dly_members, {T48_W{1'b0}}, dly_count, dly_overflow, AO_GI_KIND_GROUP};
-  assign dly_push_item = dly_close ? dly_group_item : {{(GI_W - 2) {1'b0}}, AO_GI_KIND_END};
+  assign dly_lone_item = {
+    {((MULT_MAX - 1) * AO_MEMBER_W) {1'b0}},
+    dly_next_member,
+    {T48_W{1'b0}},
+    COUNT_ONE,
+    1'b0,
+    AO_GI_KIND_GROUP
+  };
+  assign dly_end_item = {{(GI_W - 2) {1'b0}}, AO_GI_KIND_END};
+  assign dly_first_item = dly_close ? dly_group_item : dly_lone ? dly_lone_item : dly_end_item;
+  assign dly_second_item = dly_lone ? dly_lone_item : dly_end_item;
 
-  assign dly_push = dly_close | dly_end_out;
+  assign dly_push_count = dly_step ? {{(OUT_COUNT_W - 2) {1'b0}}, dly_items} : {OUT_COUNT_W{1'b0}};
   assign grp_valid = dly_out_count != {OUT_COUNT_W{1'b0}};
   assign grp_item = dly_out_item[0];
   assign dly_pop = grp_valid & grp_ready;
@@ -309,7 +407,7 @@ module ao_sorter_delayed #(
     if (!rst_n) begin
       dly_out_count <= {OUT_COUNT_W{1'b0}};
     end else begin
-      dly_out_count <= dly_out_kept + {{(OUT_COUNT_W - 1) {1'b0}}, dly_push};
+      dly_out_count <= dly_out_kept + dly_push_count;
     end
   end
 
@@ -317,10 +415,18 @@ module ao_sorter_delayed #(
 
   always @(posedge clk) begin
     for (slot = 0; slot < OUT_DEPTH; slot = slot + 1) begin
-      if (dly_push && (slot[OUT_COUNT_W-1:0] == dly_out_kept)) begin
-        dly_out_item[slot] <= dly_push_item;
-      end else if (dly_pop && (slot + 1 < OUT_DEPTH)) begin
-        dly_out_item[slot] <= dly_out_item[(slot+1)%OUT_DEPTH];
+      if (slot[OUT_COUNT_W-1:0] < dly_out_kept) begin
+        if (dly_pop) begin
+          dly_out_item[slot] <= dly_out_item[(slot+1)%OUT_DEPTH];
+        end
+      end else if (slot[OUT_COUNT_W-1:0] == dly_out_kept) begin
+        if (dly_push_count != {OUT_COUNT_W{1'b0}}) begin
+          dly_out_item[slot] <= dly_first_item;
+        end
+      end else if (slot[OUT_COUNT_W-1:0] == dly_out_kept + 1'b1) begin
+        if (dly_push_count == PUSH_TWO) begin
+          dly_out_item[slot] <= dly_second_item;
+        end
       end
     end
   end

@@ -17,6 +17,10 @@ module ao_sorter_queue #(
     q_pop,
     q_valid,
     q_head,
+    q_pop_second,
+    q_valid_second,
+    q_head_second,
+    q_two,
     q_empty
 );
 
@@ -44,6 +48,12 @@ module ao_sorter_queue #(
   output wire q_valid;
   output wire [WIDTH-1:0] q_head;
 
+  // The word behind the head, which may leave in the same cycle
+  input wire q_pop_second;
+  output wire q_valid_second;
+  output wire [WIDTH-1:0] q_head_second;
+  output wire q_two;
+
   output wire q_empty;
 
   // ---------------------------------------------------------------------------
@@ -53,29 +63,41 @@ module ao_sorter_queue #(
 
   wire q_write;
   wire q_read;
+  wire q_read_second;
+  wire [1:0] q_reads;
 
   assign q_write = q_push & ~q_full;
-  assign q_read  = q_pop & q_valid;
+  assign q_read = q_pop & q_valid;
+  assign q_read_second = q_read & q_pop_second & q_valid_second;
+  assign q_reads = {1'b0, q_read} + {1'b0, q_read_second};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_level <= {COUNT_W{1'b0}};
     end else begin
-      q_level <= q_level + {{(COUNT_W - 1) {1'b0}}, q_write} - {{(COUNT_W - 1) {1'b0}}, q_read};
+      q_level <= q_level + {{(COUNT_W - 1) {1'b0}}, q_write} - {{(COUNT_W - 2) {1'b0}}, q_reads};
     end
   end
 
   assign q_full  = q_level == DEPTH[COUNT_W-1:0];
   assign q_empty = q_level == {COUNT_W{1'b0}};
+  assign q_two   = q_level > {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
   generate
     if (USE_RAM == 0) begin : g_flops
       // =======================================================================
       // Flop array, head read straight from it
       // =======================================================================
-      reg [ WIDTH-1:0] q_array  [0:DEPTH-1];
+      reg [WIDTH-1:0] q_array[0:DEPTH-1];
       reg [ADDR_W-1:0] q_wr_ptr;
       reg [ADDR_W-1:0] q_rd_ptr;
+
+      wire [ADDR_W-1:0] q_rd_next;
+      wire [ADDR_W-1:0] q_rd_after;
+
+      assign q_rd_next = (q_rd_ptr == DEPTH[ADDR_W-1:0] - 1'b1) ? {ADDR_W{1'b0}} : q_rd_ptr + 1'b1;
+      assign q_rd_after = (q_rd_next == DEPTH[ADDR_W-1:0] - 1'b1) ? {ADDR_W{1'b0}} :
+          q_rd_next + 1'b1;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -85,8 +107,10 @@ module ao_sorter_queue #(
           if (q_write) begin
             q_wr_ptr <= (q_wr_ptr == DEPTH[ADDR_W-1:0] - 1'b1) ? {ADDR_W{1'b0}} : q_wr_ptr + 1'b1;
           end
-          if (q_read) begin
-            q_rd_ptr <= (q_rd_ptr == DEPTH[ADDR_W-1:0] - 1'b1) ? {ADDR_W{1'b0}} : q_rd_ptr + 1'b1;
+          if (q_read_second) begin
+            q_rd_ptr <= q_rd_after;
+          end else if (q_read) begin
+            q_rd_ptr <= q_rd_next;
           end
         end
       end
@@ -98,7 +122,9 @@ module ao_sorter_queue #(
       end
 
       assign q_valid = ~q_empty;
-      assign q_head  = q_array[q_rd_ptr];
+      assign q_head = q_array[q_rd_ptr];
+      assign q_valid_second = q_two;
+      assign q_head_second = q_array[q_rd_next];
 
     end else begin : g_ram
       // =======================================================================
@@ -133,7 +159,7 @@ module ao_sorter_queue #(
 
       assign q_pf_push = q_in_flight | q_direct;
       assign q_pf_push_data = q_in_flight ? q_ram_data : q_push_data;
-      assign q_pf_kept = q_pf_level - {{(PREFETCH_W - 1) {1'b0}}, q_read};
+      assign q_pf_kept = q_pf_level - q_reads;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -163,6 +189,8 @@ module ao_sorter_queue #(
         for (slot = 0; slot < PREFETCH_DEPTH; slot = slot + 1) begin
           if (q_pf_push && (slot[PREFETCH_W-1:0] == q_pf_kept)) begin
             q_pf_data[slot] <= q_pf_push_data;
+          end else if (q_read_second && (slot + 2 < PREFETCH_DEPTH)) begin
+            q_pf_data[slot] <= q_pf_data[(slot+2)%PREFETCH_DEPTH];
           end else if (q_read && (slot + 1 < PREFETCH_DEPTH)) begin
             q_pf_data[slot] <= q_pf_data[(slot+1)%PREFETCH_DEPTH];
           end
@@ -185,7 +213,9 @@ module ao_sorter_queue #(
       );
 
       assign q_valid = q_pf_level != {PREFETCH_W{1'b0}};
-      assign q_head  = q_pf_data[0];
+      assign q_head = q_pf_data[0];
+      assign q_valid_second = q_pf_level > {{(PREFETCH_W - 1) {1'b0}}, 1'b1};
+      assign q_head_second = q_pf_data[1];
     end
   endgenerate
 

@@ -3,7 +3,8 @@
 // =============================================================================
 
 module ao_sorter_window #(
-    parameter integer MULT_MAX = 4
+    parameter integer MULT_MAX = 4,
+    parameter integer GROUP_DEPTH = 12
 ) (
     clk,
     rst_n,
@@ -38,9 +39,10 @@ module ao_sorter_window #(
   localparam integer SHIFT_W = AO_SO_SHIFT_W;
 
   // Group buffer: every element pushes at most two items (a group and a mark,
-  // or a group and END)
-  localparam integer OUT_DEPTH = 2;
-  localparam integer OUT_COUNT_W = 2;
+  // or a group and END). Its depth rides out the pair former's multiples.
+  localparam integer OUT_DEPTH = GROUP_DEPTH;
+  localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam [OUT_COUNT_W-1:0] PUSH_TWO = 2;
 
   // ---------------------------------------------------------------------------
   // Ports
@@ -172,7 +174,8 @@ module ao_sorter_window #(
   reg [OUT_COUNT_W-1:0] win_out_count;
 
   assign win_items_s0 = {1'b0, win_closes_s0} + {1'b0, win_marks_s0 | win_end_elem_s0};
-  assign win_room_s0 = ({1'b0, win_items_s0} + {1'b0, win_out_count}) <= OUT_DEPTH[2:0];
+  assign win_room_s0 = ({{(OUT_COUNT_W - 1) {1'b0}}, win_items_s0} + {1'b0, win_out_count}) <=
+      OUT_DEPTH[OUT_COUNT_W:0];
 
   // The opener is offered to the delayed window only when the element can
   // otherwise advance, so a queue write is never repeated.
@@ -291,7 +294,8 @@ module ao_sorter_window #(
   assign grp_valid = win_out_count != {OUT_COUNT_W{1'b0}};
   assign grp_item = win_out_item[0];
   assign win_pop = grp_valid & grp_ready;
-  assign win_push_count = win_advance_s0 ? win_items_s0 : {OUT_COUNT_W{1'b0}};
+  assign win_push_count = win_advance_s0 ? {{(OUT_COUNT_W - 2) {1'b0}}, win_items_s0} :
+      {OUT_COUNT_W{1'b0}};
   assign win_out_kept = win_out_count - {{(OUT_COUNT_W - 1) {1'b0}}, win_pop};
 
   always @(posedge clk or negedge rst_n) begin
@@ -315,7 +319,7 @@ module ao_sorter_window #(
           win_out_item[slot] <= win_first_item;
         end
       end else if (slot[OUT_COUNT_W-1:0] == win_out_kept + 1'b1) begin
-        if (win_push_count == 2'd2) begin
+        if (win_push_count == PUSH_TWO) begin
           win_out_item[slot] <= win_second_item;
         end
       end

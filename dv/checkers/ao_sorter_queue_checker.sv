@@ -15,6 +15,9 @@ module ao_sorter_queue_checker #(
     input wire               q_pop,
     input wire               q_valid,
     input wire [  WIDTH-1:0] q_head,
+    input wire               q_pop_second,
+    input wire               q_valid_second,
+    input wire [  WIDTH-1:0] q_head_second,
     input wire               q_empty,
     input wire [COUNT_W-1:0] q_level
 );
@@ -40,6 +43,10 @@ module ao_sorter_queue_checker #(
   a_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n || after_reset) q_valid |-> !q_empty);
 
+  a_second_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || after_reset)
+      q_pop_second |-> q_pop && q_valid_second);
+
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n || after_reset) q_pop |-> q_valid);
 
@@ -57,11 +64,12 @@ module ao_sorter_queue_checker #(
       expected.delete();
       order_ok <= 1'b1;
     end else begin
+      order_ok <= 1'b1;
       if (q_pop && q_valid) begin
-        order_ok <= (expected.size() != 0) && (expected[0] == q_head);
+        order_ok <= (expected.size() != 0) && (expected[0] == q_head) &&
+            (!q_valid_second || (expected.size() > 1 && expected[1] == q_head_second));
         if (expected.size() != 0) void'(expected.pop_front());
-      end else begin
-        order_ok <= 1'b1;
+        if (q_pop_second && q_valid_second && expected.size() != 0) void'(expected.pop_front());
       end
       if (q_write) expected.push_back(q_push_data);
     end
@@ -81,14 +89,17 @@ bind ao_sorter_queue ao_sorter_queue_checker #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W)
 ) u_queue_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .q_write    (q_write),
-    .q_push_data(q_push_data),
-    .q_full     (q_full),
-    .q_pop      (q_pop),
-    .q_valid    (q_valid),
-    .q_head     (q_head),
-    .q_empty    (q_empty),
-    .q_level    (q_level)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .q_write       (q_write),
+    .q_push_data   (q_push_data),
+    .q_full        (q_full),
+    .q_pop         (q_pop),
+    .q_valid       (q_valid),
+    .q_head        (q_head),
+    .q_pop_second  (q_pop_second),
+    .q_valid_second(q_valid_second),
+    .q_head_second (q_head_second),
+    .q_empty       (q_empty),
+    .q_level       (q_level)
 );
