@@ -23,7 +23,7 @@ the kernel and uses nothing else of it.
    ao_sorter_merge_node   one two-way node with its side FIFOs              one element a cycle
    ao_sorter_window       prompt window, groups, openers, time marks        one element a cycle
    ao_sorter_delayed      opener queue, delayed intervals                   one element a cycle
-   ao_sorter_queue        first-word-fall-through queue, flops or RAM       one word a cycle
+   ao_sorter_queue        first-word-fall-through queue, flops or RAM       two words a cycle out
    ao_sorter_pair         policy, geometry, TOF bin, crystal order          one pair a cycle
    ao_sorter_format       event and mark words, sequence count, CRC         one word a cycle
    ao_sorter_regs         AXI4-Lite registers, counters, run and flush      one access at a time
@@ -231,7 +231,7 @@ element would give a group it opens, and its 48-bit time. The wrap count and
 its successor are both held, so that the stage only selects between them. The
 decision stage (stage 1) compares the element with the end time of the open
 group by one 27-bit subtraction, opens, joins or closes the group, and pushes
-the closed group, a time mark or END into a two-entry group buffer.
+the closed group, a time mark or END into an eight-entry group buffer.
 
 .. table:: Prompt window stages
 
@@ -240,15 +240,17 @@ the closed group, a time mark or END into a two-entry group buffer.
    ========= ============================================ ==========================
    0         element, t + WINDOW, wrap count              ``win_elem_s0``, ``win_end_s0``, ``win_wrap_s0``
    1         close, open or join, mark test, opener out   open group, mark index
-   buffer    two group items                              ``win_out_item``
+   buffer    eight group items                            ``win_out_item``
    ========= ============================================ ==========================
 
 An element waits in stage 0 when the group buffer cannot take the items it
-pushes (a closed group and a mark, or a closed group and END), or when it would
-open a group and the opener queue is full. Because the element is held in
-stage 0 and not at the fork, it has already entered the delayed window's
-element FIFO when it waits for the queue, which is what ends the wait
-(section 6). The opener is offered on ``op_valid`` only when the element can
+pushes (a closed group and a mark, or a closed group and END), or when it
+would open a group and the opener queue is full. The buffer depth
+(GROUP_DEPTH, a unit parameter) rides out the cycles that the pair former
+spends on a multiple under the take-all policy, so that the window keeps
+taking one element a cycle. Because the element is held in stage 0 and not at
+the fork, it has already entered the delayed window's element FIFO when it
+waits for the queue, which is what ends the wait (section 6). The opener is offered on ``op_valid`` only when the element can
 otherwise advance, so it is written exactly once, in the cycle its group
 opens.
 
@@ -284,7 +286,8 @@ without a lost cycle.
                                               stall bound below
    opener queue   OPENER_DEPTH   108 bits     opener, interval start and end, one entry
                                               per opener whose interval has not closed
-   group buffer   2              group item   one item a cycle at full rate
+   group buffer   8              group item   rides out the delayed pair former's
+                                              multiples, two items a cycle in
    ============== ============== ============ ==========================================
 
 A queue entry holds the opener and both ends of its interval, t0 + DELAY and
@@ -296,22 +299,33 @@ three-entry prefetch buffer in flops hides the RAM's read cycle, so the head
 is offered at most two cycles after it is written.
 
 Each cycle the element at the FIFO head is tested against the open interval
-and against the queue head. The table below gives the step taken.
+and against the two oldest queue entries (the head and the entry behind it).
+Intervals are short beside the gaps between singles, so an element often
+passes two interval ends at once. The head's interval then holds no element,
+and its group (the opener alone) is written beside the open group. The table
+below gives the step taken when the element is past the open interval or no
+interval is open.
 
 .. table:: Delayed window step
 
-   ================================ ==============================================================
-   Case                             Step
-   ================================ ==============================================================
-   open interval, element not past  element taken, a partner if it lies in the interval
-   element past the open interval   group written, queue head loaded, element taken unless it is
-                                    also past the head's interval
-   no open interval, queue head     head loaded, element taken unless past the head's interval
-   no open interval, queue empty    element taken, END writes the END item
-   ================================ ==============================================================
+   ================================= ===========================================================
+   Queue                             Step
+   ================================= ===========================================================
+   empty                             open group written, element taken (END writes the END
+                                     item)
+   element not past the head         open group written, head loaded, element taken, a partner
+                                     if it lies in the head's interval
+   element past the head, one entry  open group and the head's lone group written, element
+                                     taken (END waits a cycle)
+   element past the head, two or     open group and the head's lone group written, second entry
+   more entries                      loaded, element taken unless also past it
+   ================================= ===========================================================
 
-END is past every interval, so it closes the open one and every pending one,
-one a cycle, before the END item. An opener that follows an END waits
+An element that is not past the open interval is taken, as a partner if it
+lies in it. END is past every interval, so it closes the open one and every
+pending one, two a cycle, before the END item. Without the second entry the
+delayed side would lose a cycle each time an element passed two interval
+ends. An opener that follows an END waits
 (``op_ready`` low) until the delayed side has taken that END, so END closes
 only the intervals of its own acquisition.
 
@@ -322,20 +336,21 @@ every opener is in the queue before any element of its interval is tested.
 
 A full queue stalls the prompt window with the new opener in its stage 0 and
 already in the element FIFO. Under the register limit, that opener lies past
-the oldest interval. Each cycle in which the delayed group buffer has room,
-the delayed side either takes an element or loads the queue head, which frees
-an entry. The stall therefore ends within ELEM_DEPTH + 3 such cycles (19 at
-the default sizes), one for each element ahead of the opener, one for the
-load, one for ``op_ready`` and one for a prefetch refill. Cycles in which the
+the oldest interval. Each cycle in which the delayed group buffer has room for
+two items, the delayed side either takes an element or pops the queue head,
+which frees an entry. The stall therefore ends within ELEM_DEPTH + 3 such
+cycles (19 at the default sizes), one for each element ahead of the opener,
+one for the pop, one for ``op_ready`` and one for a prefetch refill. Cycles in which the
 delayed pair former holds the buffer full extend the stall by their number.
 The bound is asserted in the delayed window's checker and proved at the formal
 size by the delayed window proof.
 
 The loop of this unit runs from the FIFO head and the held interval through
-four parallel 27-bit subtractions (two against the open interval, two against
-the queue head), the step select, and back to the interval registers, the
-queue read pointer and the FIFO read pointer. With the flop queue the head is
-a 32-to-1 read multiplexer ahead of the subtractions.
+six parallel 27-bit subtractions (two against the open interval and two
+against each queue entry tested), the step select, and back to the interval
+registers, the queue read pointer and the FIFO read pointer. With the flop
+queue each tested entry is a 32-to-1 read multiplexer ahead of the
+subtractions.
 
 7 Pair Former
 =============
