@@ -509,3 +509,45 @@ A run ends as a kernel run does, with ``N passed, N failed`` and ``TEST
 PASSED`` or ``TEST FAILED``. It fails on any error, on a failed port
 assertion, on a script or data file that cannot be read or parsed, on a script
 without ``end``, when the watchdog expires, and when no check ran.
+
+5.4 Unit Testbenches
+--------------------
+
+The merge node and the pair former have unit testbenches in
+``dv/unit/sorter_merge_node`` and ``dv/unit/sorter_pair``. Each draws its own
+stimulus from ``TB_SEED``, computes the expected results with a reference
+written from the specification, and ends with the same summary lines as the
+top-level testbench. Their defines are listed below.
+
+.. table:: Sorter unit testbench defines
+
+   ===================== ============ ========= ==========================================
+   Testbench             Define       Default   Meaning
+   ===================== ============ ========= ==========================================
+   tb_sorter_merge_node  TB_LEAF      1         node is a leaf (one input on each side)
+   tb_sorter_merge_node  TB_DEPTH     3         side FIFO depth (3, 5 or 9)
+   tb_sorter_merge_node  TB_ELEMENTS  3000      elements over six phases
+   tb_sorter_pair        TB_DELAYED   0         delayed pair former
+   tb_sorter_pair        TB_MULT_MAX  4         singles held in a group
+   tb_sorter_pair        TB_GROUPS    600       group items over twelve phases
+   both                  TB_SEED      1         seed of the stimulus
+   ===================== ============ ========= ==========================================
+
+The merge node testbench feeds each side a key-ordered stream, one input on
+each side of a leaf and two merged inputs on each side of an inner node, with
+equal times across the sides and within one input, singles and time words,
+and random valid gaps and ready stalls. The output must equal the stable
+merge of the two streams by {time, input index}, element for element. A side
+is marked quiet once its stream has been taken, so that the other side's last
+heads can pass, and the node must then be idle and quiet. Each phase ends
+with ``node_unseed``.
+
+The pair former testbench sends random group items: groups of one to
+MULT_MAX members with times inside a window of up to 65,535 units (shifted by
+DELAY for delayed partners), energies drawn from three values or the full
+range so that ties occur, equal crystals now and then, overflowed groups,
+time marks (prompt only) and END. Each of twelve phases draws POLICY,
+CRYSTALS_PER_RING, NEAR_MIN, RING_DIFF_MAX, TOF_RECIP and DELAY, and changes
+them only while the unit is idle. Every pair item is compared in the fields
+that its kind defines, and the counter pulses of each class are summed and
+compared at the end of every phase.
