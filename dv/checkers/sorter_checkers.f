@@ -4,3 +4,7 @@ dv/checkers/ao_sorter_window_checker.sv
 dv/checkers/ao_sorter_delayed_checker.sv
 dv/checkers/ao_sorter_pair_checker.sv
 dv/checkers/ao_sorter_format_checker.sv
+dv/checkers/ao_sorter_input_checker.sv
+dv/checkers/ao_sorter_merge_node_checker.sv
+dv/checkers/ao_sorter_merge_checker.sv
+dv/checkers/ao_sorter_regs_checker.sv
