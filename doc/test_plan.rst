@@ -165,11 +165,11 @@ ready stalls on the outputs, unless the table says otherwise.
    top_throughput_pnr             the same at the pnr size with 3,000 events
    ============================== ===========================================================
 
-``make regress SEEDS=N`` runs ``top_long_random`` on N further seeds, from
-101 unless SEED_FIRST is given. The model writes each case on its seed and
-the simulator takes the same seed. REGRESS_TESTS names other tests to rerun
-the same way. The run prints one line per test and seed and ends with the
-count passed and failed.
+``make regress SEEDS=N`` runs ``top_long_random`` and ``sorter_long_random``
+on N further seeds, from 101 unless SEED_FIRST is given. The model writes
+each case on its seed and the simulator takes the same seed. REGRESS_TESTS
+names other tests to rerun the same way. The run prints one line per test and
+seed and ends with the count passed and failed.
 
 3 Feature Map
 =============
