@@ -20,6 +20,7 @@ include tools/synth.mk
 include tools/pnr.mk
 include tools/eqcheck.mk
 include tools/gls.mk
+include tools/sorter.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
