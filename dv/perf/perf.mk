@@ -75,7 +75,7 @@ throughput-sorter: $(PERF_DIR)/sorter/Vtb_sorter $(SORTER_PERF_SCRIPTS)
 	for case in $(SORTER_PERF_CASES); do \
 	  $(PERF_DIR)/sorter/Vtb_sorter +case=$(PERF_DIR)/cases/$$case/script.txt +seed=$(PERF_SEED) \
 	    $(SORTER_PERF_PLUSARGS) > $(PERF_DIR)/$$case.log 2>&1 || failed=1; \
-	  policies=$$($(PERF_PYTHON) -c 'import json, sys; print(" ".join(json.load(open(sys.argv[1]))["policies"]))' \
+	  policies=$$($(PYTHON) -c 'import json, sys; print(" ".join(json.load(open(sys.argv[1]))["policies"]))' \
 	    dv/tests/cases/$$case.json); \
 	  sed -n 's/^MEASURE \([0-9]*\) words in \([0-9]*\) cycles, \([0-9.]*\) words a cycle.*/\1 \2 \3/p' \
 	    $(PERF_DIR)/$$case.log > $(PERF_DIR)/$$case.rates; \
@@ -89,7 +89,7 @@ throughput-sorter: $(PERF_DIR)/sorter/Vtb_sorter $(SORTER_PERF_SCRIPTS)
 
 $(SORTER_PERF_SCRIPTS): $(PERF_DIR)/cases/%/script.txt: dv/tests/cases/%.json \
                         $(wildcard dv/model/ao_model/sorter/*.py)
-	PYTHONPATH=dv/model $(PERF_PYTHON) -m ao_model.sorter.gen_case $< $(@D)
+	PYTHONPATH=dv/model $(PYTHON) -m ao_model.sorter.gen_case $< $(@D)
 
 $(PERF_DIR)/sorter/Vtb_sorter: $(SORTER_PERF_DEPS)
 	mkdir -p $(@D)
