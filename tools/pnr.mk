@@ -1,22 +1,25 @@
 # =============================================================================
-# pnr.mk : layout of the recon build at the pnr size
+# pnr.mk : layout of the recon and sens builds at the pnr size
 # =============================================================================
+
+# recon or sens; equivalence and gate level follow the same setting
+LAYOUT_BUILD  ?= recon
 
 LAYOUT_TOOL   ?= /usr/local/bin/laypnr
 FLOW_HOME     ?= /opt/orfs/flow
-PNR_DIR       ?= $(CURDIR)/build/pnr
-PNR_CORES     ?= 6
-PNR_THREADS   ?= 6
+PNR_TOP        = ao_$(LAYOUT_BUILD)
+PNR_DIR       ?= $(CURDIR)/build/pnr/$(LAYOUT_BUILD)
+PNR_CORES     ?= 4
 
 # Source root of the RTL, the checkout by default. A snapshot made with
 # "git archive HEAD rtl" keeps uncommitted edits out of the netlist.
 PNR_SOURCE    ?= $(CURDIR)
-PNR_NETLIST   := $(PNR_DIR)/synth/ao_recon.v
-PNR_FLOW_DIR  := $(PNR_DIR)/flow
-PNR_REPORTS   := $(PNR_FLOW_DIR)/reports/asap7/ao_recon_pnr/base
-PNR_LOGS      := $(PNR_FLOW_DIR)/logs/asap7/ao_recon_pnr/base
+PNR_NETLIST    = $(PNR_DIR)/synth/$(PNR_TOP).v
+PNR_FLOW_DIR   = $(PNR_DIR)/flow
+PNR_REPORTS    = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_TOP)_pnr/base
+PNR_LOGS       = $(PNR_FLOW_DIR)/logs/asap7/$(PNR_TOP)_pnr/base
 
-.PHONY: pnr pnr-synth pnr-flow pnr-flow-resume pnr-report
+.PHONY: pnr pnr-sens pnr-synth pnr-flow pnr-flow-resume pnr-report
 
 # The steps run one after the other, also under make -j.
 pnr:
@@ -24,26 +27,31 @@ pnr:
 	$(MAKE) --no-print-directory pnr-flow
 	$(MAKE) --no-print-directory pnr-report
 
+pnr-sens:
+	$(MAKE) --no-print-directory pnr LAYOUT_BUILD=sens
+
 # -----------------------------------------------------------------------------
-# Synthesis at the pnr size
+# Joined netlist at the pnr size
 # -----------------------------------------------------------------------------
+# Layout takes the units of the equivalence check, each synthesized alone and
+# joined under the glue of its parent, so that every module it takes is one
+# that a unit proof covers.
 pnr-synth:
+	$(MAKE) --no-print-directory equiv-build EQ_SOURCE=$(PNR_SOURCE)
+	$(MAKE) --no-print-directory equiv-join
 	mkdir -p $(PNR_DIR)/synth
-	cd $(PNR_SOURCE) && SYNTH_THREADS=$(PNR_THREADS) $(SYNTH_TOOL) $(CURDIR)/$(SYNTH_SCRIPT) \
-	  ao_recon rtl/recon.f rtl/include/ao_size_pnr.vh $(CURDIR)/$(SYNTH_SDC) $(PNR_DIR)/synth \
-	  > $(PNR_DIR)/synth/synth.log 2>&1 || \
-	  { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; }
-	cat $(PNR_DIR)/synth/summary.txt
+	cp $(EQ_JOINED) $(PNR_NETLIST)
 
 # -----------------------------------------------------------------------------
 # Stock flow, router as its OpenROAD executable
 # -----------------------------------------------------------------------------
 # Every run starts from an empty flow folder, because the flow would
 # otherwise keep stages built from an older netlist.
-PNR_RESULTS   := $(PNR_FLOW_DIR)/results/asap7/ao_recon_pnr/base
+PNR_RESULTS    = $(PNR_FLOW_DIR)/results/asap7/$(PNR_TOP)_pnr/base
 PNR_FLOW_CALL  = /usr/bin/time -f "layout wall time %e s" -o $(PNR_DIR)/flow_time.txt \
 	  $(MAKE) -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	  PNR_TOP=$(PNR_TOP) \
 	  WORK_HOME=$(PNR_FLOW_DIR) \
 	  OPENROAD_EXE=$(LAYOUT_TOOL) \
 	  NUM_CORES=$(PNR_CORES) \
