@@ -19,7 +19,7 @@ VENV_TARGETS := model-test sim-test regress coverage mutants mutants-all mutants
 include tools/tools.mk
 include tools/synth.mk
 include tools/pnr.mk
-include tools/eqcheck.mk
+include tools/equiv.mk
 include tools/gls.mk
 include tools/sorter.mk
 include dv/perf/perf.mk

@@ -1,7 +1,8 @@
 # =============================================================================
-# config.mk : layout of the recon build at the pnr size
+# config.mk : layout of the recon and sens builds at the pnr size
 # =============================================================================
-# PNR_NETLIST and PNR_ROOT come from the make include that calls the flow.
+# PNR_TOP, PNR_NETLIST and PNR_ROOT come from the make include that calls the
+# flow.
 
 PNR_CONFIG_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
@@ -9,8 +10,8 @@ PNR_CONFIG_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 # Design
 # -----------------------------------------------------------------------------
 export PLATFORM            = asap7
-export DESIGN_NAME         = ao_recon
-export DESIGN_NICKNAME     = ao_recon_pnr
+export DESIGN_NAME         = $(PNR_TOP)
+export DESIGN_NICKNAME     = $(PNR_TOP)_pnr
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE            = $(PNR_ROOT)/syn/ao_recon.sdc
 

@@ -63,7 +63,7 @@ foreach inst [$block getInsts] {
   }
   set name [string map {\\ ""} [$inst getName]]
 
-  if {[regexp {^g_bank\[(\d+)\]\.u_(rmw|img_ram)\..*g_tile\[(\d+)\]} $name -> bank kind tile]} {
+  if {[regexp {^g_bank\[(\d+)\]\.u_(rmw|img_ram)[./].*g_tile\[(\d+)\]} $name -> bank kind tile]} {
     if {$kind eq "img_ram"} {
       set row  0
       set side $tile
@@ -88,12 +88,24 @@ foreach inst [$block getInsts] {
   # ---------------------------------------------------------------------------
   # The in-ring table and the setup FIFO sit on the west side between the
   # two bank rows, the table nearer the edge.
-  if {[regexp {^u_setup\..*u_(inring|fifo)\..*g_tile\[(\d+)\]\.g_column\[(\d+)\]} $name -> kind tile column]} {
+  if {[regexp {^u_setup[./].*u_(inring|fifo)[./].*g_tile\[(\d+)\]\.g_column\[(\d+)\]} $name -> kind tile column]} {
     set slot [expr {$kind eq "inring" ? $tile : $column}]
     set pair_column [expr {$kind eq "inring" ? 0 : 1}]
     set left [expr {$core_left + ($pair_column + 1) * $bank_pitch - $pair_width - $edge_gap}]
     set low [expr {$core_low + 3 * $row_pitch + 20.0 + ($slot / 2) * $row_pitch}]
     place_pair_slot $inst $left $low [expr {$slot % 2}]
+    incr placed
+    continue
+  }
+
+  # ---------------------------------------------------------------------------
+  # Sweep output FIFO of the sens build
+  # ---------------------------------------------------------------------------
+  # It takes the next column east of the setup FIFO, at the same height.
+  if {[regexp {^u_sweep[./].*u_fifo_ram[./].*g_column\[(\d+)\]} $name -> column]} {
+    set left [expr {$core_left + 3 * $bank_pitch - $pair_width - $edge_gap}]
+    set low [expr {$core_low + 3 * $row_pitch + 20.0 + ($column / 2) * $row_pitch}]
+    place_pair_slot $inst $left $low [expr {$column % 2}]
     incr placed
     continue
   }
