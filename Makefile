@@ -13,7 +13,7 @@ VENV_STAMP   := $(VENV)/installed
 PYTHON       := $(VENV)/bin/python
 VENV_SYSTEM  ?= python3
 VENV_TARGETS := model-test sim-test regress coverage mutants mutants-all mutants-draw \
-                throughput throughput-pnr gls pnr-report eqcheck-units throughput-sorter \
+                throughput throughput-pnr gls pnr-report equiv-list equiv-join throughput-sorter \
                 pnr-sorter-report gls-sorter
 
 include tools/tools.mk
