@@ -88,7 +88,7 @@ throughput-sorter: $(PERF_DIR)/sorter/Vtb_sorter $(SORTER_PERF_SCRIPTS)
 	test $$failed -eq 0
 
 $(SORTER_PERF_SCRIPTS): $(PERF_DIR)/cases/%/script.txt: dv/tests/cases/%.json \
-                        $(wildcard dv/model/ao_model/sorter/*.py)
+                        $(wildcard dv/model/ao_model/sorter/*.py) | $(VENV_STAMP)
 	PYTHONPATH=dv/model $(PYTHON) -m ao_model.sorter.gen_case $< $(@D)
 
 $(PERF_DIR)/sorter/Vtb_sorter: $(SORTER_PERF_DEPS)
