@@ -19,21 +19,16 @@ known issue and does not fail ``make test``.
    ==== ============================================= ==========================================================
    No.  Issue                                         Reason and state
    ==== ============================================= ==========================================================
-   1    Full-size throughput not measured on the      ``make throughput`` on the release RTL did not finish: its
-        release RTL                                   simulation ran more than 40 minutes where the previous RTL
-                                                      needed a few. A 1,000-event case of the same size did not
-                                                      reach cycle 20,000 in two minutes on the release RTL,
-                                                      while the RTL before the accumulator row writes and the
-                                                      sweep's row guard ran all 336,400 cycles of it in 59
-                                                      seconds and passed. The RTL just before the row change,
-                                                      with the current testbench, runs the case at full speed,
-                                                      so the cause lies in that change or in the checkers added
-                                                      with it. It has not been found, and moving the new
-                                                      neighbour compare of the read-modify-write checker out of
-                                                      its property did not cure it. The pnr-size throughput
-                                                      (8.107 cycles an event) and every suite case, including
-                                                      RAM latency 2, pass on the release RTL. The full-size
-                                                      figure of 10.931 cycles an event is from the previous RTL.
+   1    Suite throughput check at full size is        ``top_throughput_full`` runs 20,000 events of the
+        stricter than the target                      throughput set, over which the sweep's 98,319 cycles add
+                                                      4.9 cycles an event, against 1.0 over the 100,000 events
+                                                      of ``make throughput``. The check therefore fails once the
+                                                      event phase passes about 11.1 cycles an event, where the
+                                                      target allows about 15.0. The event phase measures 10.04
+                                                      cycles an event (``make throughput``), so a slowdown of
+                                                      about 10% fails ``make test`` while the target still
+                                                      holds. A set long enough to close that gap would take
+                                                      several times as long to write and run.
    2    Equivalence of the flat netlist not proved    ``make eqcheck`` proves all 35 units of the recon build at
                                                       the pnr size, each synthesized alone with the project's
                                                       script, and the top's glue with every unit boxed (27
@@ -128,10 +123,14 @@ known issue and does not fail ``make test``.
                                                       length's Newton step and wider record fields, and the
                                                       setup has not been synthesized since, so its new flop
                                                       count is not known.
-   13   Throughput runs outside CI                    ``make throughput`` builds the full size in Verilator,
-                                                      writes the 100,000-event case and runs it, and ``make
-                                                      throughput-pnr`` took 4.7 minutes with four build jobs, so
-                                                      CI runs neither.
+   13   Recorded throughput runs outside CI           The figures of the target come from ``make throughput``
+                                                      (100,000 events at full size, 19.5 minutes from a clean
+                                                      build folder on two build jobs) and ``make
+                                                      throughput-pnr`` (10,000 events at the pnr size, 14.7
+                                                      minutes on one build job), which CI does not run. ``make
+                                                      test`` checks the same target on shorter sets of the same
+                                                      stream, ``top_throughput_full`` and
+                                                      ``top_throughput_pnr``.
    14   Sorter throughput with every single in the    ``sorter_throughput_open_window`` takes 0.862 words a
         merge                                         cycle (``make test``), below the target of 0.95 singles a
                                                       cycle, when the energy window is open so that every single
