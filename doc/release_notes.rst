@@ -62,13 +62,16 @@ The figures of the data path are listed below.
    ===================== ========================= ========================= ==================== =======
    Target                Required                  Measured                  Make target          State
    ===================== ========================= ========================= ==================== =======
-   Throughput, full size at most 16 cycles an      not measured on the       make throughput      open
-                         event on average (about   release RTL; 10.931
-                         24 million events a       cycles an event on the
-                         second), 100,000 events   previous RTL
+   Throughput, full size at most 16 cycles an      11.020 cycles an event    make throughput      met
+                         event on average (about
+                         24 million events a
+                         second), 100,000 events
                          of a uniform cylinder,
                          200 ps, 2 mm voxels
-   Throughput, pnr size  as above, 10,000 events   8.107 cycles an event     make throughput-pnr  met
+   Throughput, pnr size  as above, 10,000 events   8.291 cycles an event     make throughput-pnr  met
+   Throughput in CI      as above, 20,000 events   14.957 and 8.586 cycles   make test            met
+                         at full size and 3,000 at an event                  top_throughput_full,
+                         the pnr size                                        top_throughput_pnr
    Per-event accuracy    forward projection within 5.84 x 10^-4 worst        make test            met
                          2^-10 of float64 wherever (top_corners), under the
                          it exceeds the floor      FLOOR rule
@@ -81,18 +84,18 @@ The figures of the data path are listed below.
                          exact
    ===================== ========================= ========================= ==================== =======
 
-The full-size throughput figure comes from the last documented run, which
-came before the accumulator banks moved to whole-row writes. On the release
-RTL the full-size simulation did not finish (Known Issues), so the target is
-open at that size. The pnr-size figure was measured again on the release RTL
-and did not change.
+The throughput figures were measured on the RTL of commit 8c62d26, which
+holds the reworked setup and stepper formats. The suite's two throughput
+cases check the same target on shorter sets of the throughput stream, and
+over 20,000 events the sweep weighs about five times as much as over
+100,000 (Anchoveta-OSEM Throughput Measurement, section 3).
 
 The per-event target holds only while FLOOR follows the rule of the
 Anchoveta-OSEM Interface Specification, section 6.8, and the Known Issues
 carry the cases outside it. The accuracy figures are the worst of the cases
 in Anchoveta-OSEM Reference Model, section 4.1, and every case checks the
-design's results against the model to the bit. Throughput is measured by its
-own two targets, outside the suite.
+design's results against the model to the bit. The recorded throughput
+figures come from their own two targets, outside the suite.
 
 2.2 Verification
 ----------------
@@ -231,8 +234,9 @@ within the half hour that CI aims at.
    ============= ============================================== ====================================
    lint          Verilator -Wall and slang on both builds       20 s, measured on a fresh clone
    elab          elaboration of both builds by synthesis        2 s, measured on a fresh clone
-   test          model tests, unit testbenches and top-level    not measured in one run
-                 cases of the suite
+   test          model tests, unit testbenches, top-level       not measured in one run; the two
+                 cases and throughput cases of the suite        throughput cases take 86 s and 35 s
+                                                                of simulation on two jobs
    formal        proof tasks at the formal size                 14 min 41 s for 29 tasks with three
                                                                 jobs, heavily loaded machine
    mutants       the first two rows of every unit (64 rows)     about 8 min on eight cores
@@ -255,14 +259,15 @@ threads on a shared eight-core machine, unless the row says otherwise.
    ================ ============================================ ================= ===================================
    Target           Work                                         Result            Run time
    ================ ============================================ ================= ===================================
-   throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.107     7 min 33 s
+   throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.291     14 min 39 s with one build job,
+                                                                                   from a clean build folder
    synth-pnr        recon build at the pnr size                  +27 ps            1 min 55 s
    synth-sens-pnr   sens build at the pnr size                   +17 ps            1 min 15 s
    synth            recon build at the full size                 +51 ps            4 min 20 s, 4.1 GB
    regress SEEDS=1  top_long_random on seed 101                  passed            1 min 29 s
-   throughput       throughput at the full size, 100,000 events  did not finish    stopped after more than 40 min of
-                                                                                   simulation; 10.931 on the
-                                                                                   previous RTL
+   throughput       throughput at the full size, 100,000 events  passed, 11.020    19 min 31 s from a clean build
+                                                                                   folder, of which 5 min 17 s of
+                                                                                   simulation
    mutants-all      every row of the mutation table              not run in one    about 12 min on eight cores
                                                                  go                (estimate)
    pnr              recon build at the pnr size through layout   met, +288.4 ps    30 min on six threads
@@ -286,6 +291,5 @@ main ones are listed below.
 
 * Equivalence is proved unit by unit, not for the flat netlist that layout
   takes.
-* The full-size throughput run does not finish on the release RTL.
 * One survivor of the mutation table (M126) is open.
 * The per-event accuracy target holds under the FLOOR rule only.

@@ -68,10 +68,15 @@ make lint elab test formal mutants coverage
 `make lint` runs Verilator and slang on both builds, `make elab` checks that
 synthesis finds no latch, loop, undriven or multiply driven net, and
 `make test` runs the model's own tests, the unit testbenches and the
-top-level cases of `dv/tests/suite.txt` with their accuracy checks.
+top-level cases of `dv/tests/suite.txt` with their accuracy checks, and the
+throughput target on 20,000 events at full size and 3,000 at the pnr size.
 `make formal` runs the SymbiYosys tasks of `dv/formal`, `make mutants` the
 CI share of the mutation table of `dv/mutants` (the first two rows of every
 unit) and `make coverage` the Verilator coverage runs against the test plan.
+Every target takes its Python from a virtual environment in `build/venv`,
+which `make venv` creates with the packages pinned in
+`dv/model/requirements.txt`. Where `python3 -m venv` is missing, Debian's
+`python3-venv` package provides it, and `.ci/run` installs it.
 
 The targets below run outside CI. The run times marked as measured were
 taken on a fresh clone with at most two threads on a shared eight-core
@@ -79,8 +84,8 @@ machine.
 
 | Target | Work | Run time |
 |---|---|---|
-| `make throughput-pnr` | throughput at the pnr size, 10,000 events | 7.5 min, measured |
-| `make throughput` | throughput at full size, 100,000 events | did not finish on the release RTL (known issue 1) |
+| `make throughput-pnr` | throughput at the pnr size, 10,000 events | 14.7 min on one build job, measured from a clean build folder |
+| `make throughput` | throughput at full size, 100,000 events | 19.5 min, measured from a clean build folder (simulation 5.3 min) |
 | `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 1.9 min and 1.2 min, measured |
 | `make synth` | recon build at full size | 4.3 min and 4.1 GB, measured |
 | `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1.5 min a seed, measured |
@@ -96,8 +101,9 @@ routed netlist exists.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | not measured on the release RTL (the run did not finish); 10.931 cycles an event on the previous RTL | `make throughput` |
-| Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.107 cycles an event | `make throughput-pnr` |
+| Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | 11.020 cycles an event | `make throughput` |
+| Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.291 cycles an event | `make throughput-pnr` |
+| Throughput at full size, 20,000 events, and at the pnr size, 3,000 events | at most 16 cycles an event | 14.957 and 8.586 cycles an event | `make test` (`top_throughput_full`, `top_throughput_pnr`) |
 | Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 2.1e-5 (`top_corners`), FLOOR by the rule of the specification | `make test` |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.023% (`top_smoke_4lane`) | `make test` |
 | Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (`top_rejects_robust`) |
@@ -124,8 +130,7 @@ proofs, the mutation results and the throughput breakdown.
 ## Known issues
 
 The Known Issues document in `doc/` lists every open issue, missed target
-and unbuilt feature with its reason. The main ones are the full-size
-throughput run, which does not finish on the release RTL, the equivalence
+and unbuilt feature with its reason. The main ones are the equivalence
 proof, which covers every unit synthesized alone but not the flat netlist
 that layout takes, the open mutant M126, the sens build, which has not been
 through layout, the per-event precision target, which holds where FLOOR
