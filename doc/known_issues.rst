@@ -131,14 +131,7 @@ known issue and does not fail ``make test``.
                                                       test`` checks the same target on shorter sets of the same
                                                       stream, ``top_throughput_full`` and
                                                       ``top_throughput_pnr``.
-   14   Sorter throughput with every single in the    ``sorter_throughput_open_window`` takes 0.862 words a
-        merge                                         cycle (``make test``), below the target of 0.95 singles a
-                                                      cycle, when the energy window is open so that every single
-                                                      reaches the merge (32,205 singles, policy all, outputs
-                                                      always ready). Every output word and counter still equals
-                                                      the model. The three throughput cases with the default
-                                                      energy window pass at 1.07 to 1.09 words a cycle.
-   15   Precision rework not synthesized              The corrected slopes, the length's Newton step, the
+   14   Precision rework not synthesized              The corrected slopes, the length's Newton step, the
                                                       nine-stage stepper with pieced weight products and the
                                                       wider record have not been through synthesis, layout or
                                                       equivalence. Every multiply was cut by hand to pieces of
