@@ -644,3 +644,55 @@ case reaches them by reading its counters. The groups are listed below.
                       reset, when no port may take it
    cg_sorter_reset    reset with singles taken since the last FLUSH
    ================== ============================================================================
+
+8.3 Coverage
+------------
+
+The sorter's rows of the suite run in ``make coverage`` like the kernel's,
+with ``ao_sorter_cover`` bound, and their figures count in the same totals.
+The figures below were printed by ``make coverage`` with ``ONLY`` naming the
+39 sorter rows of section 8.1 (``JOBS=2``), at ``ffdc5fb``. Every one of
+them passed, and no exclusion applies to a sorter file.
+
+.. table:: Sorter coverage by file
+
+   ============================ ============ ======== ============ ========
+   File                         Lines        %        Branches     %
+   ============================ ============ ======== ============ ========
+   ``ao_reset_sync.v``          1 / 1        100.0    2 / 2        100.0
+   ``ao_sorter_delayed.v``      41 / 41      100.0    44 / 46      95.7
+   ``ao_sorter_format.v``       6 / 22       27.3     10 / 14      71.4
+   ``ao_sorter_input.v``        36 / 36      100.0    41 / 42      97.6
+   ``ao_sorter_merge.v``        13 / 13      100.0    12 / 12      100.0
+   ``ao_sorter_merge_node.v``   50 / 50      100.0    24 / 24      100.0
+   ``ao_sorter_pair.v``         49 / 49      100.0    68 / 68      100.0
+   ``ao_sorter_queue.v``        5 / 5        100.0    16 / 16      100.0
+   ``ao_sorter_regs.v``         129 / 129    100.0    90 / 90      100.0
+   ``ao_sorter_window.v``       37 / 37      100.0    44 / 44      100.0
+   total                        367 / 383    95.8     351 / 358    98.0
+   ============================ ============ ======== ============ ========
+
+Both totals are above the 90 % limit. ``ao_sorter.v`` holds instances only.
+The 16 missed lines of ``ao_sorter_format.v`` lie in one block that no run
+executes, and they are neither explained nor excluded yet. The sorter's cover
+bins hit are given below by group.
+
+.. table:: Sorter cover bins by group
+
+   ================== ======== ========
+   Group              Bins     Hit
+   ================== ======== ========
+   cg_sorter_inputs   5        5
+   cg_sorter_outputs  5        5
+   cg_sorter_counters 20       20
+   cg_sorter_control  4        3
+   cg_sorter_release  1        1
+   cg_sorter_reset    1        1
+   cg_sorter_delayed  1        1
+   total              37       36
+   ================== ======== ========
+
+The bin missed is ``irq`` high: no sorter case enables an interrupt while a
+STICKY bit is set, so ``make coverage`` fails on it until a case does. The
+whole suite, kernel and sorter together, was not run through ``make
+coverage`` after the sorter rows were added.
