@@ -588,7 +588,8 @@ own ``stall`` commands say otherwise.
    sorter_throughput_energy       the same under policy energy
    sorter_throughput_open_window  32,000 singles under policy all with the energy window open,
                                   so that every single reaches the merge
-   sorter_inputs2                 1,500 generated singles on two inputs under each policy
+   sorter_inputs2                 1,500 generated singles on two inputs under each policy,
+                                  every interrupt enabled, so that irq rises at each flush
    sorter_inputs8                 4,000 generated singles on eight inputs, policies energy
                                   and all
    sorter_smoke_xinit             sorter_smoke from a random start state, seed 3
