@@ -11,12 +11,15 @@ FORMAL_TASKS_control := drain cover
 FORMAL_TASKS_screen  := forward forward_sens cover cover_sens
 FORMAL_TASKS_lane    := slot engine_fwd engine_bwd bounded cover_slot cover_real \
                         cover_engine_fwd cover_engine_bwd bound_fwd bound_bwd complete cover_complete
-# The ratio and ratio_bmc tasks of fnorm_zero end undecided and are left out
 FORMAL_TASKS_fnorm_zero := floor cover_floor_zero
 
 FORMAL_RUNS := $(foreach p,$(FORMAL_PROOFS),$(addprefix formal-$(p)-,$(FORMAL_TASKS_$(p))))
 
-.PHONY: formal $(FORMAL_RUNS)
+# Equivalence proofs, each a Yosys script run from the repository root
+FORMAL_EQUIV      := fnorm_zero-ratio fnorm_zero-scale fnorm_zero-sens
+FORMAL_EQUIV_RUNS := $(addprefix formal-equiv-,$(FORMAL_EQUIV))
+
+.PHONY: formal $(FORMAL_RUNS) $(FORMAL_EQUIV_RUNS)
 
 # -----------------------------------------------------------------------------
 # Every task must pass
@@ -30,7 +33,7 @@ formal:
 	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-all
 
 .PHONY: formal-all
-formal-all: $(FORMAL_RUNS)
+formal-all: $(FORMAL_RUNS) $(FORMAL_EQUIV_RUNS)
 
 $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
@@ -42,5 +45,19 @@ $(FORMAL_RUNS): formal-%:
 	else \
 	  echo "formal $${proof} $${task}: FAIL (see $$log)"; \
 	  grep -E 'DONE|failed assertion|unreached|ERROR' $$log | tail -n 5; \
+	  exit 1; \
+	fi
+
+# A script passes only when it exits cleanly, which its equiv_status -assert
+# allows only with every pair of nets proved.
+$(FORMAL_EQUIV_RUNS): formal-equiv-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@proof=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
+	log=$(FORMAL_BUILD)/$${proof}_$${task}_equiv.log; \
+	if timeout 900 yosys -q -l $$log dv/formal/$${proof}/ao_$${proof}_$${task}.ys > /dev/null 2>&1; then \
+	  echo "formal $${proof} $${task}: PASS"; \
+	else \
+	  echo "formal $${proof} $${task}: FAIL (see $$log)"; \
+	  grep -E 'Of those cells|ERROR' $$log | tail -n 5; \
 	  exit 1; \
 	fi

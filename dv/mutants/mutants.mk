@@ -26,7 +26,9 @@ MUTANT_WAIVERS := M60 M72
 # -----------------------------------------------------------------------------
 # M126: the exponent of a zero normalize result is read without its zero flag
 # by the ratio floor, and FLOOR never reads zero (formal task fnorm_zero floor).
-# No proof yet covers the other users of the normalize module.
+# The ratio unit, the sens lane scale and the sens sweep datapath are proved
+# to ignore that exponent (formal tasks fnorm_zero ratio, scale and sens). The
+# LOR setup is not covered by a proof.
 MUTANT_OPEN := M126
 
 # -----------------------------------------------------------------------------

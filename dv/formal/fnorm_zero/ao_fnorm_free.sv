@@ -1,9 +1,10 @@
 // =============================================================================
 // ao_fnorm_free.sv : normalize with a free exponent for zero
 // =============================================================================
-// Stands in for ao_fnorm on the free side of the ratio proof. The proof
-// script renames the RTL module to ao_fnorm_core, and this wrapper passes its
-// result through but gives a zero result a new free exponent every cycle.
+// Stands in for ao_fnorm on both sides of the equivalence proofs, so that
+// their net names match. The proof script renames the RTL module to
+// ao_fnorm_core. With AO_FNORM_FREE, on the free side, a zero result gets a
+// new free exponent every cycle.
 
 module ao_fnorm #(
     parameter int IN_W = 48
@@ -37,6 +38,10 @@ module ao_fnorm #(
       .fn_zero (fn_zero)
   );
 
+`ifdef AO_FNORM_FREE
   assign fn_exp = fn_zero ? free_exp : core_exp;
+`else
+  assign fn_exp = core_exp;
+`endif
 
 endmodule

@@ -1,21 +1,14 @@
 [tasks]
-ratio
-ratio_bmc
 cover_floor_zero
 floor
 
 [options]
-ratio: mode prove
-ratio_bmc: mode bmc
-ratio_bmc: depth 36
 cover_floor_zero: mode cover
 cover_floor_zero: depth 36
 floor: mode prove
 timeout 900
 
 [engines]
-ratio: abc pdr
-ratio_bmc: abc bmc3
 cover_floor_zero: smtbmc yices
 floor: abc pdr
 
@@ -29,7 +22,7 @@ floor: prep -top ao_floor_formal
 ~floor: rename ao_ratio ao_ratio_ref
 ~floor: design -stash ref
 ~floor: exec -expect-return 0 -- sed -E 's/^(module[[:blank:]]+ao_fnorm)([[:blank:]])/\1_core\2/' ao_fnorm.v > ao_fnorm_core.v
-~floor: read_slang -I . --top ao_ratio -G LANES=2 ao_ratio.v ao_fmul.v ao_recip.v ao_recip_seed_rom.v ao_fnorm_core.v ao_fnorm_free.sv
+~floor: read_slang -I . -D AO_FNORM_FREE --top ao_ratio -G LANES=2 ao_ratio.v ao_fmul.v ao_recip.v ao_recip_seed_rom.v ao_fnorm_core.v ao_fnorm_free.sv
 ~floor: hierarchy -top ao_ratio
 ~floor: proc
 ~floor: flatten
@@ -38,9 +31,7 @@ floor: prep -top ao_floor_formal
 ~floor: design -stash free
 ~floor: design -copy-from ref -as ao_ratio_ref ao_ratio_ref
 ~floor: design -copy-from free -as ao_ratio_free ao_ratio_free
-ratio: read_verilog -sv -formal ao_fnorm_zero_formal.sv
-ratio_bmc: read_verilog -sv -formal ao_fnorm_zero_formal.sv
-cover_floor_zero: read_verilog -sv -formal -D FLOOR_ZERO ao_fnorm_zero_formal.sv
+cover_floor_zero: read_verilog -sv -formal ao_fnorm_zero_formal.sv
 ~floor: prep -top ao_fnorm_zero_formal
 memory_map
 async2sync

@@ -1,5 +1,5 @@
 // =============================================================================
-// ao_fnorm_zero_formal.sv : ratio unit ignores the exponent of zero
+// ao_fnorm_zero_formal.sv : zero exponent reaches the ratio at FLOOR zero
 // =============================================================================
 
 module ao_fnorm_zero_formal #(
@@ -69,7 +69,7 @@ module ao_fnorm_zero_formal #(
   );
 
   // ---------------------------------------------------------------------------
-  // Start in reset, FLOOR at its limit
+  // Start in reset
   // ---------------------------------------------------------------------------
   reg started = 1'b0;
 
@@ -77,33 +77,16 @@ module ao_fnorm_zero_formal #(
 
   always @(*) begin
     if (!started) assume (!rst_n);
-`ifndef FLOOR_ZERO
-    assume (reg_floor != 24'd0);
-`endif
   end
 
   // ---------------------------------------------------------------------------
-  // Outputs agree
+  // Outputs differ
   // ---------------------------------------------------------------------------
-  // With FLOOR_ZERO the register limit is dropped, and the cover task shows
-  // that the two sides can then disagree, so the comparison is not vacuous.
-`ifdef FLOOR_ZERO
+  // FLOOR is free here, and the outputs can differ once it reads zero. The
+  // equivalence proof holds FLOOR above zero, so this shows that its free
+  // exponent is not a constant that no reader sees.
   always @(*) begin
     if (started && rst_n) cover (ref_ret_valid && free_ret_entry != ref_ret_entry);
   end
-`else
-  always @(*) begin
-    if (started && rst_n) begin
-      assert (free_grant == ref_grant);
-      assert (free_ret_valid == ref_ret_valid);
-      assert (free_clamp_pulse == ref_clamp_pulse);
-      assert (free_idle == ref_idle);
-      if (ref_ret_valid) begin
-        assert (free_ret_lane == ref_ret_lane);
-        assert (free_ret_entry == ref_ret_entry);
-      end
-    end
-  end
-`endif
 
 endmodule
