@@ -101,13 +101,15 @@ known issue and does not fail ``make test``.
                                                       read past its depth) are waived, because the faulted value
                                                       is never read. M126 (exponent of a zero normalize result
                                                       set to all ones) survives every test and is listed open.
-                                                      Its one known reader is the ratio floor at FLOOR = 0,
-                                                      which the register block never holds (formal task
-                                                      ``fnorm_zero floor`` and the register checker), but no
-                                                      proof shows that the ratio unit, the setup and the sens
-                                                      build ignore the exponent of every zero result: the ratio
-                                                      task of that proof ended undecided and is left out of
-                                                      ``make formal``. ``ao_setup_recip`` has two mutants,
+                                                      Equivalence proofs in ``make formal`` (tasks
+                                                      ``fnorm_zero ratio``, ``scale`` and ``sens``) show that
+                                                      the ratio unit, with FLOOR above zero as the register
+                                                      block keeps it (task ``fnorm_zero floor``), the sens lane
+                                                      scale and the sens sweep datapath ignore the exponent of
+                                                      every zero result. The LOR setup is not covered, because
+                                                      its zero flags mask the exponents 21 to 40 stages later,
+                                                      beyond an induction that closes in the time limit.
+                                                      ``ao_setup_recip`` has two mutants,
                                                       because it has only two distinct lines that a fault can be
                                                       drawn on.
    11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (66

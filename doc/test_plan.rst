@@ -268,7 +268,8 @@ Anchoveta-OSEM Interface Specification.
 ===============
 
 The proofs below run in SymbiYosys at the formal size of the interface
-specification, section 2, and each states its engine and depth. Each
+specification, section 2, apart from the equivalence proofs of
+``fnorm_zero``, which run in Yosys, and each states its engine and depth. Each
 property is also written as a concurrent assertion in the unit's bound
 checker and runs in every simulation. Cover tasks with the ``smtbmc`` engine
 show that the constraints leave the interesting cases reachable. The
@@ -302,9 +303,12 @@ sections 1 and 2.
               again at most COMPLETE_BOUND cycles (579)
               after the accept
    fnorm_zero FLOOR never reads zero out of reset; with    register block; abc pdr, unbounded.
-              FLOOR = 0 allowed, a ratio unit whose zero   Ratio unit at 2 lanes; cover, 36 cycles
-              normalize results carry a free exponent
-              returns another scale than the RTL
+              FLOOR = 0 allowed, a ratio unit whose zero   Ratio unit at 2 lanes; cover, 36 cycles.
+              normalize results carry a free exponent      Equivalence by Yosys equiv_induct: ratio
+              returns another scale than the RTL; with     unit at the pnr size, depth 24; lane
+              FLOOR above zero it returns the same, and    scale, depth 4; sens sweep datapath,
+              so do the sens lane scale and the sens       depth 18
+              sweep datapath
    ========== ============================================ =========================================
 
 The sweep never overlaps work in flight. This follows from the control proof
