@@ -28,6 +28,7 @@ module ao_sorter_input_checker #(
     input wire [OUT_COUNT_W-1:0] out_count,
     input wire                   push,
     input wire [     TIME_W-1:0] push_time,
+    input wire [       EL_W-1:0] push_elem,
     input wire                   resync,
     input wire                   flush_clear,
     input wire [  TIMEOUT_W-1:0] timer
@@ -176,6 +177,28 @@ module ao_sorter_input_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || after_reset)
       push && pushed_before && !resync_since |-> !push_step[TIME_W-1]);
 
+  // Elements leave the buffer in the order they were pushed, with their fields
+  logic [EL_W-1:0] pushed_elems    [$];
+  logic            buffer_order_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_elems.delete();
+      buffer_order_ok <= 1'b1;
+    end else begin
+      if (deliver) begin
+        buffer_order_ok <= (pushed_elems.size() != 0) && (pushed_elems[0] == in_elem);
+        if (pushed_elems.size() != 0) void'(pushed_elems.pop_front());
+      end else begin
+        buffer_order_ok <= 1'b1;
+      end
+      if (push) pushed_elems.push_back(push_elem);
+    end
+  end
+
+  a_buffer_order :
+  assert property (@(posedge clk) disable iff (!rst_n || after_reset) buffer_order_ok);
+
   // ---------------------------------------------------------------------------
   // Timer and quiet mark
   // ---------------------------------------------------------------------------
@@ -226,6 +249,7 @@ bind ao_sorter_input ao_sorter_input_checker #(
     .out_count    (in_out_count),
     .push         (in_push),
     .push_time    (in_time_s2),
+    .push_elem    (in_elem_s2),
     .resync       (in_resync),
     .flush_clear  (in_flush_clear),
     .timer        (in_timer)

@@ -22,7 +22,9 @@ module ao_sorter_merge_checker #(
     input wire                   mg_idle,
     input wire                   end_push,
     input wire                   end_sent,
-    input wire                   tree_idle
+    input wire                   tree_idle,
+    input wire [     INPUTS-1:0] in_quiet,
+    input wire [     INPUTS-1:0] late_drop
 );
 
   // The shared header holds every unit's constants, most unused here
@@ -137,6 +139,45 @@ module ao_sorter_merge_checker #(
         end
       end
 
+      // A late drop needs a cause: the input was quiet, or went back in time,
+      // since the last END
+      reg               seen_quiet;
+      reg               seen_back;
+      reg               sent_before;
+      reg  [TIME_W-1:0] sent_time;
+      wire [TIME_W-1:0] send_step = elem[AO_EL_TIME_LSB+:TIME_W] - sent_time;
+      wire              deliver = in_valid[input_index] && in_ready[input_index];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seen_quiet  <= 1'b0;
+          seen_back   <= 1'b0;
+          sent_before <= 1'b0;
+          sent_time   <= '0;
+        end else if (end_push) begin
+          seen_quiet  <= 1'b0;
+          seen_back   <= 1'b0;
+          sent_before <= 1'b0;
+        end else begin
+          if (in_quiet[input_index]) seen_quiet <= 1'b1;
+          if (deliver && sent_before && send_step[TIME_W-1]) seen_back <= 1'b1;
+          if (deliver) begin
+            sent_before <= 1'b1;
+            sent_time   <= elem[AO_EL_TIME_LSB+:TIME_W];
+          end
+        end
+      end
+
+      a_late_has_cause :
+      assert property (@(posedge clk) disable iff (!rst_n || after_reset)
+          late_drop[input_index] |-> seen_quiet || seen_back);
+
+      a_late_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n || after_reset)
+          mg_late[input_index] == $past(
+          late_drop[input_index]
+      ));
+
       a_no_duplicate :
       assert property (@(posedge clk) disable iff (!rst_n || after_reset)
           emitted + late <= delivered);
@@ -169,5 +210,7 @@ bind ao_sorter_merge ao_sorter_merge_checker #(
     .mg_idle    (mg_idle),
     .end_push   (mg_end_push),
     .end_sent   (mg_end_sent),
-    .tree_idle  (mg_tree_idle)
+    .tree_idle  (mg_tree_idle),
+    .in_quiet   (in_quiet),
+    .late_drop  (ch_late[2*INPUTS-1:INPUTS])
 );
