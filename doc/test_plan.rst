@@ -656,7 +656,7 @@ case reaches them by reading its counters. The groups are listed below.
 The sorter's rows of the suite run in ``make coverage`` like the kernel's,
 with ``ao_sorter_cover`` bound, and their figures count in the same totals.
 The figures below were printed by ``make coverage`` with ``ONLY`` naming the
-39 sorter rows of section 8.1 (``JOBS=2``), at ``ffdc5fb``. Every one of
+39 sorter rows of section 8.1 (``JOBS=2``), at ``d46db77``. Every one of
 them passed, and no exclusion applies to a sorter file.
 
 .. table:: Sorter coverage by file
@@ -690,14 +690,13 @@ bins hit are given below by group.
    cg_sorter_inputs   5        5
    cg_sorter_outputs  5        5
    cg_sorter_counters 20       20
-   cg_sorter_control  4        3
+   cg_sorter_control  4        4
    cg_sorter_release  1        1
    cg_sorter_reset    1        1
    cg_sorter_delayed  1        1
-   total              37       36
+   total              37       37
    ================== ======== ========
 
-The bin missed is ``irq`` high: no sorter case enables an interrupt while a
-STICKY bit is set, so ``make coverage`` fails on it until a case does. The
-whole suite, kernel and sorter together, was not run through ``make
-coverage`` after the sorter rows were added.
+No bin was missed and none is excluded. The whole suite, kernel and sorter
+together, was not run through ``make coverage`` after the sorter rows were
+added.
