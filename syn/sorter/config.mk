@@ -13,7 +13,7 @@ SORTER_HOOKS      := $(SORTER_CONFIG_DIR)../pnr
 # -----------------------------------------------------------------------------
 export PLATFORM            = asap7
 export DESIGN_NAME         = ao_sorter
-export DESIGN_NICKNAME     = ao_sorter
+export DESIGN_NICKNAME     = ao_sorter_pnr
 export SYNTH_NETLIST_FILES = $(SORTER_NETLIST)
 export SDC_FILE            = $(SORTER_ROOT)/syn/sorter/ao_sorter.sdc
 
@@ -28,10 +28,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES)
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-# About 9,000 um2 of cells from synthesis, with room for the clock tree, the
-# hold buffers and repair.
-export DIE_AREA            = 0 0 150 150
-export CORE_AREA           = 5 5 145 145
+# About 12,800 um2 of cells from the joined unit netlists, with room for the
+# clock tree, the hold buffers and repair.
+export DIE_AREA            = 0 0 170 170
+export CORE_AREA           = 5 5 165 165
 export PLACE_DENSITY       = 0.60
 
 # -----------------------------------------------------------------------------
