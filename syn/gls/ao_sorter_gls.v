@@ -88,4 +88,23 @@ module ao_sorter #(
       .irq                  (irq)
   );
 
+  // ===========================================================================
+  // Counter deposit targets
+  // ===========================================================================
+  // The testbench deposits counter values by hierarchical name. These
+  // registers take the deposit and drive nothing, so a case that deposits a
+  // counter can't pass at gate level.
+  localparam integer COUNTERS  = 146;
+  localparam integer COUNTER_W = 48;
+
+  genvar k;
+
+  if (1) begin : u_regs
+    for (k = 0; k < COUNTERS; k = k + 1) begin : g_counter
+      if (1) begin : g_flop
+        reg [COUNTER_W-1:0] count_q;
+      end
+    end
+  end
+
 endmodule
