@@ -13,12 +13,16 @@
 `ifndef TB_SEED
 `define TB_SEED 1
 `endif
+`ifndef TB_SETTLE
+`define TB_SETTLE 0
+`endif
 
 module tb_sorter_merge_node #(
     parameter int LEAF     = `TB_LEAF,
     parameter int DEPTH    = `TB_DEPTH,
     parameter int ELEMENTS = `TB_ELEMENTS,
-    parameter int SEED     = `TB_SEED
+    parameter int SEED     = `TB_SEED,
+    parameter int SETTLE   = `TB_SETTLE
 );
 
   `include "ao_sorter_defs.vh"
@@ -57,8 +61,9 @@ module tb_sorter_merge_node #(
   always #1 clk = ~clk;
 
   ao_sorter_merge_node #(
-      .LEAF (LEAF),
-      .DEPTH(DEPTH)
+      .LEAF  (LEAF),
+      .DEPTH (DEPTH),
+      .SETTLE(SETTLE)
   ) u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
