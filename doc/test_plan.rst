@@ -613,6 +613,8 @@ own ``stall`` commands say otherwise.
                                   quiet once its stream is taken, node idle and quiet after
    unit_sorter_merge_node_inner   inner node with FIFOs of 5, two inputs merged on each side
    unit_sorter_merge_node_deep    inner node with FIFOs of 9
+   unit_sorter_merge_node_settle  leaf node with SETTLE = 2, the hold of a head after its
+                                  input was quiet
    ============================== ===========================================================
 
 8.2 Cover Points

@@ -527,6 +527,7 @@ top-level testbench. Their defines are listed below.
    tb_sorter_merge_node  TB_LEAF      1         node is a leaf (one input on each side)
    tb_sorter_merge_node  TB_DEPTH     3         side FIFO depth (3, 5 or 9)
    tb_sorter_merge_node  TB_ELEMENTS  3000      elements over six phases
+   tb_sorter_merge_node  TB_SETTLE    0         SETTLE parameter of the node
    tb_sorter_pair        TB_DELAYED   0         delayed pair former
    tb_sorter_pair        TB_MULT_MAX  4         singles held in a group
    tb_sorter_pair        TB_GROUPS    600       group items over twelve phases
