@@ -658,8 +658,9 @@ case reaches them by reading its counters. The groups are listed below.
 The sorter's rows of the suite run in ``make coverage`` like the kernel's,
 with ``ao_sorter_cover`` bound, and their figures count in the same totals.
 The figures below were printed by ``make coverage`` with ``ONLY`` naming the
-39 sorter rows of section 8.1 (``JOBS=2``), at ``d46db77``. Every one of
-them passed, and no exclusion applies to a sorter file.
+39 sorter rows that the suite held at ``d46db77`` (section 8.1 without
+``unit_sorter_merge_node_settle``), with ``JOBS=2``. Every one of them
+passed, and no exclusion applies to a sorter file.
 
 .. table:: Sorter coverage by file
 
