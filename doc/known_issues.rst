@@ -114,9 +114,9 @@ known issue and does not fail ``make test``.
                                                       drawn on.
    11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (66
                                                       of 121) to keep CI short. ``make mutants-all`` runs the
-                                                      whole table. Every row has been run, in batches, after the
-                                                      last RTL change to its unit, but the whole table has not
-                                                      been run in one go.
+                                                      whole table. One run of it on the release RTL, with four
+                                                      jobs on the shared machine, took 27 minutes and passed:
+                                                      112 killed, 6 proved equivalent, 2 waived and M126 open.
    12   Setup flop count                              The carried fields of the setup now sit in circular
                                                       buffers (5,847 flops against 9,215 for the delay lines),
                                                       but the multiplies cut into pieces added pipeline flops,

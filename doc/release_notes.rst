@@ -119,14 +119,16 @@ The figures of the verification runs are listed below.
                          exclusions
    Cover points          every point of the test   132 of 132                make coverage        met
                          plan
-   Mutants               30 one-line faults or     119 rows, 61 control,     make mutants-all     missed
-                         more, half control, every 110 killed, 6 proved      (in batches)
+   Mutants               30 one-line faults or     121 rows, 61 control,     make mutants-all     missed
+                         more, half control, every 112 killed, 6 proved      (one run)
                          survivor killed or        equivalent, 2 waived, 1
                          proved, at most two       open
                          waived
    Proofs                every task passes at the  31 of 31 tasks, the two   make formal          met
-                         formal size, each with    FLOOR tasks timed alone
-                         its depth
+                         formal size, each with    FLOOR tasks timed alone;
+                         its depth                 the three zero-exponent
+                                                   equivalence proofs added
+                                                   since pass, run alone
    Resets                reset in mid-traffic and  top_resets,               make test            met
                          a transfer on every port  top_reset_midstream and
                          in the first cycle after  top_reset_first pass
@@ -137,7 +139,7 @@ The figures of the verification runs are listed below.
 
 The coverage figures come from the CI run on a fresh clone of the release
 RTL (Anchoveta-OSEM Test Plan, section 6.2). The mutant table
-misses its target by one open survivor (M126), while the CI share of 64 rows
+misses its target by one open survivor (M126), while the CI share of 66 rows
 passes, because the open row is listed.
 
 The proofs cover the four properties of the requirements, each as listed
@@ -268,8 +270,8 @@ threads on a shared eight-core machine, unless the row says otherwise.
    throughput       throughput at the full size, 100,000 events  passed, 11.020    19 min 31 s from a clean build
                                                                                    folder, of which 5 min 17 s of
                                                                                    simulation
-   mutants-all      every row of the mutation table              not run in one    about 12 min on eight cores
-                                                                 go                (estimate)
+   mutants-all      every row of the mutation table              passed, M126      27 min with four jobs on the
+                                                                 open              shared machine
    pnr              recon build at the pnr size through layout   met, +288.4 ps    30 min on six threads
                                                                  WC, +14.7 ps BC,
                                                                  0 DRC

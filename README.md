@@ -89,7 +89,7 @@ machine.
 | `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 1.9 min and 1.2 min, measured |
 | `make synth` | recon build at full size | 4.3 min and 4.1 GB, measured |
 | `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1.5 min a seed, measured |
-| `make mutants-all` | every row of the mutation table | about 12 min on eight cores (estimate) |
+| `make mutants-all` | every row of the mutation table | 27 min with four jobs on the shared machine, measured |
 | `make pnr` | recon build at the pnr size through layout | 30 min on six threads |
 | `make eqcheck` | every unit of the pnr size, synthesized alone, against its RTL | 27 min on two threads |
 | `make gls` | `top_smoke_4lane` on the routed netlist from unknown values | 2.3 min |
@@ -118,8 +118,8 @@ routed netlist exists.
 | `top_smoke_4lane` on the routed netlist from unknown values | passes | passed, 7,025 checks | `make gls` |
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
 | Test plan cover points | all | 132 of 132 | `make coverage` |
-| Mutants killed or proved equivalent | every row, at most two waived | 112 killed, 6 equivalent, 2 waived, 1 open of 121 | `make mutants-all` (run in batches) |
-| Proofs at the formal size | all | 31 of 31 tasks pass | `make formal` |
+| Mutants killed or proved equivalent | every row, at most two waived | 112 killed, 6 equivalent, 2 waived, 1 open of 121 | `make mutants-all` (one run) |
+| Proofs at the formal size | all | 31 of 31 tasks pass; the three zero-exponent equivalence proofs added since pass, run alone | `make formal` |
 
 The layout of the pnr size has a 470 x 470 um die, 57.3% utilization,
 640,146 standard cells and 109 register-file macros. The Release 1.0 Notes give the source of every figure,
