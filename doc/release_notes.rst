@@ -33,7 +33,8 @@ Each of the three sizes below also exists as a localparam include file.
    ====== ================= ============== ===== ===== ======= ===== =====
 
 Every size takes up to 128 rings of 1,024 crystals. The full size is
-synthesized and measured for throughput. The pnr size is the size of the
+synthesized and measured for throughput, and one throughput case of the
+suite runs at it. The pnr size is the size of the other cases of the
 simulation suite, of the layout and of the quick throughput run, and the
 formal size is that of the proofs.
 
