@@ -237,9 +237,11 @@ within the half hour that CI aims at.
    ============= ============================================== ====================================
    lint          Verilator -Wall and slang on both builds       20 s, measured on a fresh clone
    elab          elaboration of both builds by synthesis        2 s, measured on a fresh clone
-   test          model tests, unit testbenches, top-level       not measured in one run; the two
-                 cases and throughput cases of the suite        throughput cases take 86 s and 35 s
-                                                                of simulation on two jobs
+   test          model tests, unit testbenches, top-level       not measured in one run; the suite
+                 cases and throughput cases of the suite        alone took 24 min 45 s on two jobs
+                                                                under a load of about 50, of which
+                                                                the two throughput cases 239 s and
+                                                                64 s of simulation
    formal        proof tasks at the formal size                 14 min 41 s for 29 tasks with three
                                                                 jobs, heavily loaded machine
    mutants       the first two rows of every unit (64 rows)     about 8 min on eight cores
