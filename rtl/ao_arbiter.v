@@ -16,17 +16,31 @@ module ao_arbiter #(
     parameter integer LANE_W      = (LANES > 1) ? $clog2(LANES) : 1,
     parameter integer BANK_W      = (BANKS > 1) ? $clog2(BANKS) : 1
 ) (
-    input  wire                             clk,
-    input  wire                             rst_n,
-    input  wire [          LANES*PORTS-1:0] push_valid,
-    input  wire [   LANES*PORTS*BANK_W-1:0] push_bank,
-    input  wire [LANES*PORTS*PAYLOAD_W-1:0] push_payload,
-    output reg  [          LANES*BANKS-1:0] arb_full,
-    output reg  [                BANKS-1:0] arb_bank_valid,
-    output reg  [         BANKS*LANE_W-1:0] arb_bank_lane,
-    output reg  [      BANKS*PAYLOAD_W-1:0] arb_bank_payload,
-    output reg                              arb_idle
+    clk,
+    rst_n,
+    push_valid,
+    push_bank,
+    push_payload,
+    arb_full,
+    arb_bank_valid,
+    arb_bank_lane,
+    arb_bank_payload,
+    arb_idle
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [LANES*PORTS-1:0] push_valid;
+  input wire [LANES*PORTS*BANK_W-1:0] push_bank;
+  input wire [LANES*PORTS*PAYLOAD_W-1:0] push_payload;
+  output reg [LANES*BANKS-1:0] arb_full;
+  output reg [BANKS-1:0] arb_bank_valid;
+  output reg [BANKS*LANE_W-1:0] arb_bank_lane;
+  output reg [BANKS*PAYLOAD_W-1:0] arb_bank_payload;
+  output reg arb_idle;
 
   // ---------------------------------------------------------------------------
   // Sizes

@@ -6,15 +6,27 @@ module ao_lane_fifo #(
     parameter integer DEPTH = 4,
     parameter integer PTR_W = $clog2(DEPTH)
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             fifo_push,
-    input  wire [WIDTH-1:0] fifo_push_data,
-    input  wire             fifo_pop,
-    output wire [WIDTH-1:0] fifo_head,
-    output wire             fifo_empty,
-    output wire             fifo_full
+    clk,
+    rst_n,
+    fifo_push,
+    fifo_push_data,
+    fifo_pop,
+    fifo_head,
+    fifo_empty,
+    fifo_full
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire fifo_push;
+  input wire [WIDTH-1:0] fifo_push_data;
+  input wire fifo_pop;
+  output wire [WIDTH-1:0] fifo_head;
+  output wire fifo_empty;
+  output wire fifo_full;
 
   localparam [PTR_W-1:0] LAST_ENTRY = DEPTH[PTR_W-1:0] - 1'b1;
   localparam [PTR_W:0] DEPTH_COUNT = DEPTH[PTR_W:0];

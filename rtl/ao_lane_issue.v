@@ -9,28 +9,53 @@ module ao_lane_issue #(
     parameter integer DEPTH   = 8,
     parameter integer CNT_W   = $clog2(DEPTH + 1)
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 iss_reserve,
-    output wire                 iss_room,
-    input  wire                 iss_in_valid,
-    input  wire [          1:0] iss_in_tag,
-    input  wire                 iss_in_last,
-    input  wire [          3:0] iss_in_mask,
-    input  wire [ 4*BANK_W-1:0] iss_in_bank,
-    input  wire [4*BANK_AW-1:0] iss_in_addr,
-    input  wire [ 4*DATA_W-1:0] iss_in_data,
-    input  wire [    BANKS-1:0] iss_full,
-    output wire [          3:0] iss_push_valid,
-    output wire [ 4*BANK_W-1:0] iss_push_bank,
-    output wire [4*BANK_AW-1:0] iss_push_addr,
-    output wire [ 4*DATA_W-1:0] iss_push_data,
-    output wire [          1:0] iss_push_tag,
-    output wire                 iss_done_valid,
-    output wire [          1:0] iss_done_tag,
-    output wire                 iss_done_last,
-    output wire                 iss_empty
+    clk,
+    rst_n,
+    iss_reserve,
+    iss_room,
+    iss_in_valid,
+    iss_in_tag,
+    iss_in_last,
+    iss_in_mask,
+    iss_in_bank,
+    iss_in_addr,
+    iss_in_data,
+    iss_full,
+    iss_push_valid,
+    iss_push_bank,
+    iss_push_addr,
+    iss_push_data,
+    iss_push_tag,
+    iss_done_valid,
+    iss_done_tag,
+    iss_done_last,
+    iss_empty
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire iss_reserve;
+  output wire iss_room;
+  input wire iss_in_valid;
+  input wire [1:0] iss_in_tag;
+  input wire iss_in_last;
+  input wire [3:0] iss_in_mask;
+  input wire [4*BANK_W-1:0] iss_in_bank;
+  input wire [4*BANK_AW-1:0] iss_in_addr;
+  input wire [4*DATA_W-1:0] iss_in_data;
+  input wire [BANKS-1:0] iss_full;
+  output wire [3:0] iss_push_valid;
+  output wire [4*BANK_W-1:0] iss_push_bank;
+  output wire [4*BANK_AW-1:0] iss_push_addr;
+  output wire [4*DATA_W-1:0] iss_push_data;
+  output wire [1:0] iss_push_tag;
+  output wire iss_done_valid;
+  output wire [1:0] iss_done_tag;
+  output wire iss_done_last;
+  output wire iss_empty;
 
   localparam integer CORNERS = 4;
   localparam integer TAG_W = 2;

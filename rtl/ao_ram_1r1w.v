@@ -10,15 +10,27 @@ module ao_ram_1r1w #(
     parameter integer ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     parameter integer RD_AW   = ADDR_W + $clog2(WORDS)
 ) (
-    input  wire              clk,
-    input  wire              ram_rd_en,
-    input  wire [ RD_AW-1:0] ram_rd_addr,
-    output wire [ WIDTH-1:0] ram_rd_data,
-    input  wire              ram_wr_en,
-    input  wire [ADDR_W-1:0] ram_wr_addr,
-    input  wire [ WIDTH-1:0] ram_wr_data,
-    input  wire [ WIDTH-1:0] ram_wr_mask
+    clk,
+    ram_rd_en,
+    ram_rd_addr,
+    ram_rd_data,
+    ram_wr_en,
+    ram_wr_addr,
+    ram_wr_data,
+    ram_wr_mask
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire ram_rd_en;
+  input wire [RD_AW-1:0] ram_rd_addr;
+  output wire [WIDTH-1:0] ram_rd_data;
+  input wire ram_wr_en;
+  input wire [ADDR_W-1:0] ram_wr_addr;
+  input wire [WIDTH-1:0] ram_wr_data;
+  input wire [WIDTH-1:0] ram_wr_mask;
 
   // ===========================================================================
   // Geometry

@@ -8,24 +8,41 @@ module ao_ratio #(
     parameter integer REQ_W  = 115,
     parameter integer RET_W  = 33
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire [      LANES-1:0] lan_rat_valid,
-    input  wire [LANES*REQ_W-1:0] lan_rat_entry,
-    output reg  [      LANES-1:0] rat_grant,
-    input  wire [            4:0] reg_img_frac,
-    input  wire [            5:0] reg_acc_frac,
-    input  wire [           23:0] reg_floor,
-    output wire                   rat_ret_valid,
-    output wire [     LANE_W-1:0] rat_ret_lane,
-    output wire [      RET_W-1:0] rat_ret_entry,
-    output wire                   rat_clamp_pulse,
-    output wire                   rat_idle
+    clk,
+    rst_n,
+    lan_rat_valid,
+    lan_rat_entry,
+    rat_grant,
+    reg_img_frac,
+    reg_acc_frac,
+    reg_floor,
+    rat_ret_valid,
+    rat_ret_lane,
+    rat_ret_entry,
+    rat_clamp_pulse,
+    rat_idle
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [LANES-1:0] lan_rat_valid;
+  input wire [LANES*REQ_W-1:0] lan_rat_entry;
+  output reg [LANES-1:0] rat_grant;
+  input wire [4:0] reg_img_frac;
+  input wire [5:0] reg_acc_frac;
+  input wire [23:0] reg_floor;
+  output wire rat_ret_valid;
+  output wire [LANE_W-1:0] rat_ret_lane;
+  output wire [RET_W-1:0] rat_ret_entry;
+  output wire rat_clamp_pulse;
+  output wire rat_idle;
 
   // ===========================================================================
   // Entry fields and stages

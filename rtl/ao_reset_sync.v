@@ -2,10 +2,17 @@
 // ao_reset_sync.v : reset synchronizer
 // =============================================================================
 module ao_reset_sync (
-    input  wire clk,
-    input  wire arst_n,
-    output wire rst_n
+    clk,
+    arst_n,
+    rst_n
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire arst_n;
+  output wire rst_n;
 
   reg rst_meta_q;
   reg rst_sync_q;

@@ -15,18 +15,30 @@ module ao_return #(
     parameter integer PAYLOAD_W   = TAG_W + WEIGHT_W + BANK_AW,
     parameter integer ENTRY_W     = VOXEL_W + TAG_W + WEIGHT_W
 ) (
-    input  wire                           clk,
-    input  wire                           rst_n,
-    input  wire [              BANKS-1:0] arb_bank_valid,
-    input  wire [       BANKS*LANE_W-1:0] arb_bank_lane,
-    // The address field drives the image RAMs at the top and is not used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    BANKS*PAYLOAD_W-1:0] arb_bank_payload,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [      BANKS*VOXEL_W-1:0] img_rd_data,
-    output reg  [        LANES*PORTS-1:0] ret_valid,
-    output reg  [LANES*PORTS*ENTRY_W-1:0] ret_entry
+    clk,
+    rst_n,
+    arb_bank_valid,
+    arb_bank_lane,
+    arb_bank_payload,
+    img_rd_data,
+    ret_valid,
+    ret_entry
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [BANKS-1:0] arb_bank_valid;
+  input wire [BANKS*LANE_W-1:0] arb_bank_lane;
+  // The address field drives the image RAMs at the top and is not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [BANKS*PAYLOAD_W-1:0] arb_bank_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [BANKS*VOXEL_W-1:0] img_rd_data;
+  output reg [LANES*PORTS-1:0] ret_valid;
+  output reg [LANES*PORTS*ENTRY_W-1:0] ret_entry;
 
   // ---------------------------------------------------------------------------
   // Match delay to the read data

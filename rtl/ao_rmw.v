@@ -8,22 +8,41 @@ module ao_rmw #(
     // Derived, keep the default
     parameter integer ACC_W       = 32
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     arb_bank_valid,
-    input  wire [BANK_AW+ACC_W-1:0] arb_bank_payload,
-    input  wire                     dir_sel,
-    input  wire                     dir_rd_en,
-    input  wire [      BANK_AW-1:0] dir_rd_addr,
-    input  wire                     dir_wr_en,
-    input  wire [      BANK_AW-1:0] dir_wr_addr,
-    input  wire [        ACC_W-1:0] dir_wr_data,
-    input  wire [        ACC_W-1:0] dir_wr_mask,
-    output wire [        ACC_W-1:0] rmw_rd_data,
-    output reg                      rmw_sat_pulse,
-    output reg                      rmw_inc_pulse,
-    output wire                     rmw_idle
+    clk,
+    rst_n,
+    arb_bank_valid,
+    arb_bank_payload,
+    dir_sel,
+    dir_rd_en,
+    dir_rd_addr,
+    dir_wr_en,
+    dir_wr_addr,
+    dir_wr_data,
+    dir_wr_mask,
+    rmw_rd_data,
+    rmw_sat_pulse,
+    rmw_inc_pulse,
+    rmw_idle
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire arb_bank_valid;
+  input wire [BANK_AW+ACC_W-1:0] arb_bank_payload;
+  input wire dir_sel;
+  input wire dir_rd_en;
+  input wire [BANK_AW-1:0] dir_rd_addr;
+  input wire dir_wr_en;
+  input wire [BANK_AW-1:0] dir_wr_addr;
+  input wire [ACC_W-1:0] dir_wr_data;
+  input wire [ACC_W-1:0] dir_wr_mask;
+  output wire [ACC_W-1:0] rmw_rd_data;
+  output reg rmw_sat_pulse;
+  output reg rmw_inc_pulse;
+  output wire rmw_idle;
 
   // ---------------------------------------------------------------------------
   // Pipeline layout

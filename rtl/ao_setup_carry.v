@@ -8,13 +8,23 @@ module ao_setup_carry #(
     // derived, leave at its default
     parameter integer SLOT_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input wire clk,
-    input wire cb_wr_en,
-    input wire [SLOT_W-1:0] cb_wr_slot,
-    input wire [WIDTH-1:0] cb_wr_data,
-    input wire [READS*SLOT_W-1:0] cb_rd_slot,
-    output wire [READS*WIDTH-1:0] cb_rd_data
+    clk,
+    cb_wr_en,
+    cb_wr_slot,
+    cb_wr_data,
+    cb_rd_slot,
+    cb_rd_data
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire cb_wr_en;
+  input wire [SLOT_W-1:0] cb_wr_slot;
+  input wire [WIDTH-1:0] cb_wr_data;
+  input wire [READS*SLOT_W-1:0] cb_rd_slot;
+  output wire [READS*WIDTH-1:0] cb_rd_data;
 
   localparam [SLOT_W:0] DEPTH_END = DEPTH[SLOT_W:0];
 

@@ -5,11 +5,19 @@ module ao_setup_mul #(
     parameter integer A_W = 16,
     parameter integer B_W = 16
 ) (
-    input wire clk,
-    input wire [A_W-1:0] mul_a,
-    input wire [B_W-1:0] mul_b,
-    output wire [A_W+B_W-1:0] mul_product
+    clk,
+    mul_a,
+    mul_b,
+    mul_product
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire [A_W-1:0] mul_a;
+  input wire [B_W-1:0] mul_b;
+  output wire [A_W+B_W-1:0] mul_product;
 
   // ===========================================================================
   // Sizes

@@ -12,51 +12,90 @@ module ao_sweep #(
     parameter integer NVOX        = NX * NY * NZ,
     parameter integer BANK_AW     = $clog2(NVOX / BANKS)
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     ctl_sweep_start,
-    input  wire [              1:0] ctl_sweep_mode,
-    input  wire                     ctl_flush_go,
-    input  wire [              5:0] reg_update_shift,
-    input  wire [             31:0] reg_sens_scale,
-    // inverse sensitivity in
-    input  wire [            255:0] s_axis_invsens_tdata,
-    input  wire                     s_axis_invsens_tvalid,
-    output wire                     s_axis_invsens_tready,
-    input  wire                     s_axis_invsens_tlast,
-    // new image out
-    output wire [            255:0] m_axis_image_tdata,
-    output wire                     m_axis_image_tvalid,
-    input  wire                     m_axis_image_tready,
-    output wire                     m_axis_image_tlast,
-    // image banks
-    output wire [        BANKS-1:0] swp_img_rd_en,
-    output wire [BANKS*BANK_AW-1:0] swp_img_rd_addr,
-    output wire [        BANKS-1:0] swp_img_wr_en,
-    output wire [BANKS*BANK_AW-1:0] swp_img_wr_addr,
-    output wire [     BANKS*16-1:0] swp_img_wr_data,
-    output wire [     BANKS*16-1:0] swp_img_wr_mask,
-    // accumulator banks
-    output wire [        BANKS-1:0] swp_acc_rd_en,
-    output wire [BANKS*BANK_AW-1:0] swp_acc_rd_addr,
-    output wire [        BANKS-1:0] swp_acc_wr_en,
-    output wire [BANKS*BANK_AW-1:0] swp_acc_wr_addr,
-    output wire [     BANKS*32-1:0] swp_acc_wr_data,
-    output wire [     BANKS*32-1:0] swp_acc_wr_mask,
-    input  wire [     BANKS*16-1:0] img_rd_data,
-    input  wire [     BANKS*32-1:0] acc_rd_data,
-    // status
-    output reg                      swp_done,
-    output reg                      swp_frame_err,
-    output reg  [              4:0] swp_update_sat_add,
-    output reg                      swp_flush_done,
-    output wire                     swp_flushing,
-    output wire                     swp_busy
+    clk,
+    rst_n,
+    ctl_sweep_start,
+    ctl_sweep_mode,
+    ctl_flush_go,
+    reg_update_shift,
+    reg_sens_scale,
+    s_axis_invsens_tdata,
+    s_axis_invsens_tvalid,
+    s_axis_invsens_tready,
+    s_axis_invsens_tlast,
+    m_axis_image_tdata,
+    m_axis_image_tvalid,
+    m_axis_image_tready,
+    m_axis_image_tlast,
+    swp_img_rd_en,
+    swp_img_rd_addr,
+    swp_img_wr_en,
+    swp_img_wr_addr,
+    swp_img_wr_data,
+    swp_img_wr_mask,
+    swp_acc_rd_en,
+    swp_acc_rd_addr,
+    swp_acc_wr_en,
+    swp_acc_wr_addr,
+    swp_acc_wr_data,
+    swp_acc_wr_mask,
+    img_rd_data,
+    acc_rd_data,
+    swp_done,
+    swp_frame_err,
+    swp_update_sat_add,
+    swp_flush_done,
+    swp_flushing,
+    swp_busy
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire ctl_sweep_start;
+  input wire [1:0] ctl_sweep_mode;
+  input wire ctl_flush_go;
+  input wire [5:0] reg_update_shift;
+  input wire [31:0] reg_sens_scale;
+  // inverse sensitivity in
+  input wire [255:0] s_axis_invsens_tdata;
+  input wire s_axis_invsens_tvalid;
+  output wire s_axis_invsens_tready;
+  input wire s_axis_invsens_tlast;
+  // new image out
+  output wire [255:0] m_axis_image_tdata;
+  output wire m_axis_image_tvalid;
+  input wire m_axis_image_tready;
+  output wire m_axis_image_tlast;
+  // image banks
+  output wire [BANKS-1:0] swp_img_rd_en;
+  output wire [BANKS*BANK_AW-1:0] swp_img_rd_addr;
+  output wire [BANKS-1:0] swp_img_wr_en;
+  output wire [BANKS*BANK_AW-1:0] swp_img_wr_addr;
+  output wire [BANKS*16-1:0] swp_img_wr_data;
+  output wire [BANKS*16-1:0] swp_img_wr_mask;
+  // accumulator banks
+  output wire [BANKS-1:0] swp_acc_rd_en;
+  output wire [BANKS*BANK_AW-1:0] swp_acc_rd_addr;
+  output wire [BANKS-1:0] swp_acc_wr_en;
+  output wire [BANKS*BANK_AW-1:0] swp_acc_wr_addr;
+  output wire [BANKS*32-1:0] swp_acc_wr_data;
+  output wire [BANKS*32-1:0] swp_acc_wr_mask;
+  input wire [BANKS*16-1:0] img_rd_data;
+  input wire [BANKS*32-1:0] acc_rd_data;
+  // status
+  output reg swp_done;
+  output reg swp_frame_err;
+  output reg [4:0] swp_update_sat_add;
+  output reg swp_flush_done;
+  output wire swp_flushing;
+  output wire swp_busy;
 
   // ===========================================================================
   // Sizes and latencies

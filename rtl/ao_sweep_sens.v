@@ -2,17 +2,27 @@
 // ao_sweep_sens.v : one voxel of the inverse sensitivity
 // =============================================================================
 module ao_sweep_sens (
-    input  wire               clk,
-    input  wire        [31:0] sen_acc,
-    input  wire        [24:0] sen_scale_mant,
-    input  wire signed [ 9:0] sen_scale_exp,
-    input  wire               sen_scale_zero,
-    output reg         [15:0] sen_out
+    clk,
+    sen_acc,
+    sen_scale_mant,
+    sen_scale_exp,
+    sen_scale_zero,
+    sen_out
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire [31:0] sen_acc;
+  input wire [24:0] sen_scale_mant;
+  input wire signed [ 9:0] sen_scale_exp;
+  input wire sen_scale_zero;
+  output reg [15:0] sen_out;
 
   localparam integer ST_NORM = 1 + AO_FNORM_LATENCY;
   localparam integer ST_RCP = ST_NORM + AO_RECIP_LATENCY;

@@ -2,19 +2,31 @@
 // ao_sweep_update.v : one voxel of the update product
 // =============================================================================
 module ao_sweep_update (
-    input  wire        clk,
-    input  wire [15:0] upd_x,
-    input  wire [31:0] upd_acc,
-    input  wire [15:0] upd_inv,
-    input  wire        upd_keep,
-    input  wire [ 5:0] reg_update_shift,
-    output reg  [15:0] upd_x_new,
-    output reg         upd_sat
+    clk,
+    upd_x,
+    upd_acc,
+    upd_inv,
+    upd_keep,
+    reg_update_shift,
+    upd_x_new,
+    upd_sat
 );
 
   /* verilator lint_off UNUSEDPARAM */
   `include "ao_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire [15:0] upd_x;
+  input wire [31:0] upd_acc;
+  input wire [15:0] upd_inv;
+  input wire upd_keep;
+  input wire [5:0] reg_update_shift;
+  output reg [15:0] upd_x_new;
+  output reg upd_sat;
 
   localparam integer HALF_W = 16;
   localparam integer XA_W = AO_VOXEL_W + AO_ACC_W;

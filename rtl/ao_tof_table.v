@@ -7,14 +7,25 @@ module ao_tof_table #(
     parameter integer INDEX_W = $clog2(ENTRIES),
     parameter integer VALUE_W = 25
 ) (
-    input  wire                     clk,
-    input  wire                     tof_wr_en,
-    input  wire [      INDEX_W-1:0] tof_wr_index,
-    input  wire [      VALUE_W-1:0] tof_wr_data,
-    input  wire [PORTS*INDEX_W-1:0] tof_rd_index,
-    output reg  [PORTS*VALUE_W-1:0] tof_rd_value,
-    output reg  [PORTS*VALUE_W-1:0] tof_rd_next
+    clk,
+    tof_wr_en,
+    tof_wr_index,
+    tof_wr_data,
+    tof_rd_index,
+    tof_rd_value,
+    tof_rd_next
 );
+
+  // ---------------------------------------------------------------------------
+  // Ports
+  // ---------------------------------------------------------------------------
+  input wire clk;
+  input wire tof_wr_en;
+  input wire [INDEX_W-1:0] tof_wr_index;
+  input wire [VALUE_W-1:0] tof_wr_data;
+  input wire [PORTS*INDEX_W-1:0] tof_rd_index;
+  output reg [PORTS*VALUE_W-1:0] tof_rd_value;
+  output reg [PORTS*VALUE_W-1:0] tof_rd_next;
 
   // Table contents are not reset and survive a block reset.
   reg [VALUE_W-1:0] tof_entry[0:ENTRIES-1];
