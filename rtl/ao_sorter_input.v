@@ -74,21 +74,43 @@ module ao_sorter_input (
   // ---------------------------------------------------------------------------
   // CRC-8 over bits 63:8
   // ---------------------------------------------------------------------------
-  // Unrolled at elaboration into one XOR tree per CRC bit
-  function [AO_SO_CRC_W-1:0] crc8;
+  // The CRC is affine in the data, so each CRC bit is the parity of the data
+  // bits in one mask, flipped by the share of the initial value. The masks
+  // are built at elaboration, so each bit is one balanced XOR tree.
+  function [AO_SO_CRC_W-1:0] crc_serial;
     input [CRC_DATA_W-1:0] data;
+    input [AO_SO_CRC_W-1:0] init;
     reg [AO_SO_CRC_W-1:0] state;
     reg feedback;
     integer data_bit;
     begin
-      state = AO_SO_CRC_INIT;
+      state = init;
       for (data_bit = CRC_DATA_W - 1; data_bit >= 0; data_bit = data_bit - 1) begin
         feedback = state[AO_SO_CRC_W-1] ^ data[data_bit];
         state = {state[AO_SO_CRC_W-2:0], 1'b0} ^ (feedback ? AO_SO_CRC_POLY : {AO_SO_CRC_W{1'b0}});
       end
-      crc8 = state;
+      crc_serial = state;
     end
   endfunction
+
+  function [AO_SO_CRC_W*CRC_DATA_W-1:0] crc_masks;
+    input integer unused;
+    reg [AO_SO_CRC_W-1:0] column;
+    integer data_bit;
+    integer crc_bit;
+    begin
+      crc_masks = {(AO_SO_CRC_W * CRC_DATA_W) {1'b0}};
+      for (data_bit = 0; data_bit < CRC_DATA_W; data_bit = data_bit + 1) begin
+        column = crc_serial({{(CRC_DATA_W - 1) {1'b0}}, 1'b1} << data_bit, {AO_SO_CRC_W{1'b0}});
+        for (crc_bit = 0; crc_bit < AO_SO_CRC_W; crc_bit = crc_bit + 1) begin
+          crc_masks[crc_bit*CRC_DATA_W+data_bit] = column[crc_bit];
+        end
+      end
+    end
+  endfunction
+
+  localparam [AO_SO_CRC_W*CRC_DATA_W-1:0] CRC_MASKS = crc_masks(0);
+  localparam [AO_SO_CRC_W-1:0] CRC_OFFSET = crc_serial({CRC_DATA_W{1'b0}}, AO_SO_CRC_INIT);
 
   // ---------------------------------------------------------------------------
   // Stream handshake
@@ -140,22 +162,29 @@ module ao_sorter_input (
   wire [AO_SO_ENERGY_W-1:0] in_energy_s1;
   wire [TIME_W-1:0] in_time_s1;
   wire in_single_s1;
+  wire [AO_SO_CRC_W-1:0] in_crc_s1;
   wire in_crc_bad_s1;
   wire in_kind_bad_s1;
   wire in_range_bad_s1;
   wire in_energy_bad_s1;
   wire [TIME_W-1:0] in_time_jump_s1;
 
-  assign in_kind_s1 = in_word_s1[AO_SW_KIND_MSB:AO_SW_KIND_LSB];
-  assign in_ring_s1 = in_word_s1[AO_SW_RING_MSB:AO_SW_RING_LSB];
-  assign in_index_s1 = in_word_s1[AO_SW_INDEX_MSB:AO_SW_INDEX_LSB];
+  assign in_kind_s1   = in_word_s1[AO_SW_KIND_MSB:AO_SW_KIND_LSB];
+  assign in_ring_s1   = in_word_s1[AO_SW_RING_MSB:AO_SW_RING_LSB];
+  assign in_index_s1  = in_word_s1[AO_SW_INDEX_MSB:AO_SW_INDEX_LSB];
   assign in_energy_s1 = in_word_s1[AO_SW_ENERGY_MSB:AO_SW_ENERGY_LSB];
-  assign in_time_s1 = in_word_s1[AO_SW_TIME_MSB:AO_SW_TIME_LSB];
+  assign in_time_s1   = in_word_s1[AO_SW_TIME_MSB:AO_SW_TIME_LSB];
   assign in_single_s1 = in_kind_s1 == AO_SW_KIND_SINGLE;
 
-  assign in_crc_bad_s1 = crc8(
-      in_word_s1[AO_SO_SINGLE_W-1:AO_SO_CRC_W]
-  ) != in_word_s1[AO_SW_CRC_MSB:AO_SW_CRC_LSB];
+  genvar crc_bit;
+  generate
+    for (crc_bit = 0; crc_bit < AO_SO_CRC_W; crc_bit = crc_bit + 1) begin : g_crc
+      assign in_crc_s1[crc_bit] = (^(in_word_s1[AO_SO_SINGLE_W-1:AO_SO_CRC_W] &
+          CRC_MASKS[crc_bit*CRC_DATA_W+:CRC_DATA_W])) ^ CRC_OFFSET[crc_bit];
+    end
+  endgenerate
+
+  assign in_crc_bad_s1 = in_crc_s1 != in_word_s1[AO_SW_CRC_MSB:AO_SW_CRC_LSB];
   assign in_kind_bad_s1 = in_kind_s1[1];
   assign in_range_bad_s1 = in_single_s1 & (({1'b0, in_ring_s1} >= cfg_ring_count) |
       ({1'b0, in_index_s1} >= cfg_crystals));

@@ -103,14 +103,16 @@ module ao_sorter_merge_node #(
     end
   endfunction
 
-  // Key a strictly below key b
+  // Key a strictly below key b. Times lie within 2^26 of each other, so the
+  // key difference fits 30 bits and one subtraction gives the order, tie of
+  // times included.
   function below;
     input [KEY_W-1:0] key_a;
     input [KEY_W-1:0] key_b;
+    reg [KEY_W-1:0] difference;
     begin
-      below = earlier(key_a[KEY_W-1-:TIME_W], key_b[KEY_W-1-:TIME_W]) |
-          ((key_a[KEY_W-1-:TIME_W] == key_b[KEY_W-1-:TIME_W]) &
-           (key_a[AO_SO_INPUT_W-1:0] < key_b[AO_SO_INPUT_W-1:0]));
+      difference = key_a - key_b;
+      below = difference[KEY_W-1];
     end
   endfunction
 

@@ -299,6 +299,27 @@ module ao_sorter_regs #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Global counter pulses and the empty flag
+  // ---------------------------------------------------------------------------
+  // The pulses of the windows, pair formers and formatters are registered
+  // here, because they come from far across the block. A pulse still in the
+  // register keeps the block from counting as empty, so the counters balance
+  // across a clear.
+  reg [AO_CG_COUNT-1:0] rg_global_inc;
+
+  wire rg_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_global_inc <= {AO_CG_COUNT{1'b0}};
+    end else begin
+      rg_global_inc <= cnt_global_inc;
+    end
+  end
+
+  assign rg_empty = st_empty & ~|rg_global_inc;
+
+  // ---------------------------------------------------------------------------
   // Write decode and refusals
   // ---------------------------------------------------------------------------
   reg rg_limit_ok;
@@ -334,9 +355,9 @@ module ao_sorter_regs #(
   assign rg_new_policy = rg_new_value[AO_SO_POLICY_W-1:0];
 
   assign rg_refuse_flush = rg_new_flush & (rg_new_run | cfg_run);
-  assign rg_refuse_clear = rg_new_clear & (rg_new_run | cfg_run | cfg_flush | ~st_empty);
+  assign rg_refuse_clear = rg_new_clear & (rg_new_run | cfg_run | cfg_flush | ~rg_empty);
   assign rg_refuse_run = rg_new_run & (cfg_flush | (~cfg_run & ~rg_limit_ok));
-  assign rg_refuse_config = cfg_run | cfg_flush | ~st_empty |
+  assign rg_refuse_config = cfg_run | cfg_flush | ~rg_empty |
       ((rg_aw_word == W_POLICY) & (rg_new_policy == 2'd3));
 
   assign rg_refused = ~rg_wr_listed |
@@ -597,7 +618,7 @@ module ao_sorter_regs #(
         wire increment;
 
         if (IS_GLOBAL != 0) begin : g_global
-          assign increment = cnt_global_inc[slot-AO_SO_GLOBAL_BASE];
+          assign increment = rg_global_inc[slot-AO_SO_GLOBAL_BASE];
         end else begin : g_input
           assign increment = cnt_input_inc[OWNER*AO_CI_COUNT+CLASS];
         end
@@ -685,7 +706,7 @@ module ao_sorter_regs #(
       W_CTRL: rg_rd_value_s1 = {{(DATA_W - 2) {1'b0}}, cfg_flush, cfg_run};
       W_STATUS: begin
         rg_rd_value_s1 = {DATA_W{1'b0}};
-        rg_rd_value_s1[AO_SS_EMPTY] = st_empty;
+        rg_rd_value_s1[AO_SS_EMPTY] = rg_empty;
         rg_rd_value_s1[AO_SS_FLUSHING] = cfg_flush;
         rg_rd_value_s1[AO_SS_QUIET_LSB+:INPUTS] = st_quiet;
       end

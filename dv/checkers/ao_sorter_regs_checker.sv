@@ -168,7 +168,7 @@ bind ao_sorter_regs ao_sorter_regs_checker #(
     .s_axil_rready (s_axil_rready),
     .cfg_run       (cfg_run),
     .cfg_flush     (cfg_flush),
-    .st_empty      (st_empty),
+    .st_empty      (rg_empty),
     .write_fire    (rg_write_fire),
     .refused       (rg_refused),
     .counter_clear (rg_counter_clear),
