@@ -111,11 +111,15 @@ Every cycle each node decides from its registered heads alone:
 The emitted head is popped and pushed into the parent side in the same cycle,
 if the parent side is ready. The loop is therefore a 27-bit modular
 subtraction of two registered heads (three of them side by side, for the
-compare and both pass rules, plus the two late compares in a leaf), a few
+compare and both pass rules, plus the two late compares in a leaf, each one
+30-bit subtraction of the keys), a few
 gates of decision, and the select of the head register's next value from the
 body or from the side input. The subtraction takes about 1.1 ns of the
 2.6 ns period at the ASAP7 slow corner, which leaves room for the decision,
 the fanout of the pop to the 59 head bits and the write into the parent.
+Synthesis at the default parameters (``make synth-sorter``) estimates the
+longest merge path, from a floor through a leaf's late check into its side
+FIFO, at 149 ps inside the period before repair. Layout decides the timing.
 
 A node is quiet when both of its sides are empty and quiet. The quiet flag of
 a leaf side is the input's quiet mark while that input offers nothing, so a
@@ -189,8 +193,10 @@ RUN = 1 always sees the flag of the WINDOW and DELAY in force.
 
 Every mapped counter is a 48-bit flop register with its own incrementer, which
 stops at 2^48 - 1. Each takes at most one increment pulse a cycle, from
-``cnt_input_inc`` or ``cnt_global_inc``. COUNTER_CLEAR clears them all on the
-edge of its write. STICKY.SATURATED is set by an increment from 2^48 - 2. The
+``cnt_input_inc`` or ``cnt_global_inc``. The global pulses come from across
+the block and are registered on arrival, and a pulse still in that register
+keeps STATUS.EMPTY low, so that a clear never falls between an event and its
+count. COUNTER_CLEAR clears every counter on the edge of its write. STICKY.SATURATED is set by an increment from 2^48 - 2. The
 counters in use are listed below.
 
 .. table:: Counter flops
@@ -200,7 +206,8 @@ counters in use are listed below.
    ===================== ============================ ==========================================
    input classes 0 to 8  9 x INPUTS                   input screen, registered pulses
    input class 9 (LATE)  INPUTS                       merge leaves, registered pulses
-   global                18                           windows, pair formers, formatters
+   global                18                           windows, pair formers, formatters,
+                                                      registered here
    ===================== ============================ ==========================================
 
 Counter k of the register map is the flop ``u_regs.g_counter[k].g_flop.count_q``
