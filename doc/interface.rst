@@ -762,7 +762,7 @@ SLVERR and change nothing. Every register can be read at any time.
    Offset  Name               Acc  Reset   Fields
    ======= ================== ==== ======= ==========================================================
    0x0000  ID                 RO   AOSM    0x414F534D
-   0x0004  VERSION            RO           [31:16] MAJOR = 1, [15:0] MINOR = 0 (0x00010000)
+   0x0004  VERSION            RO           [31:16] MAJOR = 1, [15:0] MINOR = 1 (0x00010001)
    0x0008  HW_SIZE            RO           [7:0] NX, [15:8] NY, [23:16] NZ
    0x000C  HW_UNITS           RO           [3:0] LANES, [12:8] BANKS, [17:16] RAM_LATENCY,
                                            [24] build (0 recon, 1 sens)
@@ -801,7 +801,7 @@ SLVERR and change nothing. Every register can be read at any time.
    ======= ================== ==== ======= ==========================================================
 
 VERSION gives the release of the block as a major and a minor number, and
-both builds of release 1.0 read it as listed.
+both builds of release 1.1 read it as listed.
 A write-1 bit (W1) acts once and reads zero. A write-1-to-set bit (W1S) stays
 one while its command is pending or running. COUNTER_CLEAR clears every
 counter. RESYNC clears the screen's seeded flag and stale run. Tables are write

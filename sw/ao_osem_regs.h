@@ -41,7 +41,7 @@
 #define AO_RING_Z(k)            (0x4000u + 4u * (uint32_t)(k))
 
 #define AO_ID_VALUE             0x414F534Du
-#define AO_VERSION_VALUE        0x00010000u
+#define AO_VERSION_VALUE        0x00010001u
 
 /* VERSION fields */
 #define AO_VERSION_MAJOR(v)     (((v) >> 16) & 0xFFFFu)

@@ -210,7 +210,7 @@ localparam [15:0] AO_REG_INRING_TABLE  = 16'h2000;
 localparam [15:0] AO_REG_RING_TABLE    = 16'h4000;
 
 localparam [31:0] AO_ID_VALUE          = 32'h414F_534D;
-localparam [31:0] AO_VERSION_VALUE     = 32'h0001_0000;
+localparam [31:0] AO_VERSION_VALUE     = 32'h0001_0001;
 
 // CTRL bits
 localparam integer AO_CTRL_RUN         = 0;

@@ -149,7 +149,7 @@ class Model:
         if addr == 0x0:
             return OKAY, 0x414F534D
         if addr == 0x4:
-            return OKAY, 0x00010000
+            return OKAY, 0x00010001
         if addr == 0x8:
             return OKAY, self.hw_size()
         if addr == 0xC:
