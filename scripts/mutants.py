@@ -23,11 +23,13 @@ import run_tests  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new",
            "test", "result"]
-EXCLUDED = {"ao_recon.v", "ao_sens.v", "ao_recip_seed_rom.v", "ao_length_rom.v",
-            "ao_ram_1r1w.v", "ao_reset_sync.v"}
+EXCLUDED = {"ao_recon.v", "ao_sens.v", "ao_sorter.v", "ao_recip_seed_rom.v",
+            "ao_length_rom.v", "ao_ram_1r1w.v", "ao_reset_sync.v"}
 UNIT_MIN = 3
 UNIT_MIN_OF = {"ao_arbiter": 5, "ao_rmw": 5, "ao_lane_fsum": 5}
 GROUP_MIN = {"ao_setup": 8}
+# Companion blocks, with the least number of rows of all their units
+BLOCK_MIN = {"ao_sorter": 30}
 FOCUS_PER_UNIT = 2
 RUN_TIMEOUT_S = 900
 WATCHDOG_FACTOR = 3
@@ -52,6 +54,15 @@ UNIT_TESTS = {
     "ao_return": "top_smoke_4lane,top_smoke_4lane_lat2",
     "ao_lane_scale": "top_sens",
     "ao_sweep_sens": "top_sens",
+    "ao_sorter_input": "sorter_robust,sorter_dead_input,sorter_smoke",
+    "ao_sorter_merge": "sorter_smoke,sorter_equal_times,sorter_inputs8",
+    "ao_sorter_merge_node": "unit_sorter_merge_node_*,sorter_smoke",
+    "ao_sorter_window": "sorter_window_edges,sorter_multiples,sorter_smoke",
+    "ao_sorter_delayed": "sorter_delay_limits,sorter_energy_delayed,sorter_smoke",
+    "ao_sorter_queue": "sorter_smoke,sorter_stall_burst,sorter_delay_limits",
+    "ao_sorter_pair": "unit_sorter_pair_*,sorter_multiples",
+    "ao_sorter_format": "sorter_smoke,sorter_flush_open,sorter_mark_reseed",
+    "ao_sorter_regs": "sorter_registers,sorter_counters,sorter_smoke",
 }
 DEFAULT_TEST = "top_smoke_4lane"
 
@@ -61,6 +72,11 @@ def group_of(unit):
     keys = [k for k in set(UNIT_TESTS) | set(GROUP_MIN)
             if unit == k or unit.startswith(k + "_")]
     return max(keys, key=len) if keys else unit
+
+
+def block_of(unit):
+    """The companion block of a unit, or None for a unit of the kernel."""
+    return next((b for b in BLOCK_MIN if unit.startswith(b + "_")), None)
 
 
 def tests_for(unit):
@@ -281,21 +297,25 @@ def draw(args):
         next_id += 1
         return True
 
-    def count(unit=None, kind=None, focus=None):
+    def count(unit=None, kind=None, focus=None, block=False):
         return sum((unit is None or r["unit"] == unit) and (kind is None or r["class"] == kind)
                    and (focus is None or (FOCUS.search(r["old"]) is not None) == focus)
+                   and (block is False or block_of(r["unit"]) == block)
                    for r in rows)
 
     def draw_one(unit):
         """The next shuffled line of a unit, a focus line while the unit has
-        fewer than FOCUS_PER_UNIT, then the class that is behind overall."""
+        fewer than FOCUS_PER_UNIT, then the class that is behind in its block
+        (the kernel or a companion block)."""
+        block = block_of(unit)
         while True:
             free = [c for c in order if c["unit"] == unit and c["site"] not in taken]
             if not free:
                 return False
             if count(unit, focus=True) < FOCUS_PER_UNIT and any(c["focus"] for c in free):
                 free = [c for c in free if c["focus"]]
-            behind = "control" if 2 * count(kind="control") < len(rows) + 1 else "data"
+            behind = "control" if 2 * count(kind="control", block=block) \
+                < count(block=block) + 1 else "data"
             free = [c for c in free if c["class"] == behind] or free
             if add(free[0]):
                 return True
@@ -314,12 +334,22 @@ def draw(args):
             if not draw_one(unit):
                 members.remove(unit)
 
-    # at least half control
-    for candidate in order:
-        if 2 * count(kind="control") >= len(rows):
-            break
-        if candidate["class"] == "control" and candidate["site"] not in taken:
-            add(candidate)
+    # companion block minimums, from the unit of the block with the fewest rows
+    for block, least in sorted(BLOCK_MIN.items()):
+        members = [u for u in units if block_of(u) == block]
+        while members and count(block=block) < least:
+            unit = min(members, key=lambda u: (count(u), u))
+            if not draw_one(unit):
+                members.remove(unit)
+
+    # at least half control, in the kernel and in every companion block
+    for block in [None] + sorted(BLOCK_MIN):
+        for candidate in order:
+            if 2 * count(kind="control", block=block) >= count(block=block):
+                break
+            if block_of(candidate["unit"]) == block and candidate["class"] == "control" \
+                    and candidate["site"] not in taken:
+                add(candidate)
 
     rows.sort(key=lambda r: int(r["id"][1:]))
     write_rows(rows)
@@ -360,7 +390,8 @@ def apply(row, copy):
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    build = "sens" if row["test"] == "top_sens" else "recon"
+    build = "sens" if row["test"] == "top_sens" else block_of(row["unit"])[3:] \
+        if block_of(row["unit"]) else "recon"
     lint = subprocess.run("slang --quiet -Irtl/include -f rtl/%s.f --top ao_%s"
                           % (build, build), shell=True, cwd=copy,
                           capture_output=True, text=True)
@@ -411,13 +442,15 @@ def simulate(test, copy):
             passed, report = run_tests.ratio_check(test, copy)
             with open(log, "a") as handle:
                 handle.write(report)
-        started = re.search(r"^(\d+ cycles|tb_\w+: )", text, re.M)
+        # The sorter testbench names its case first, and the unit benches of the
+        # sorter report each error, so a run that printed either has elaborated
+        started = re.search(r"^(\d+ cycles|tb_\w+: |case |ERROR @|TEST FAILED)", text, re.M)
         outcome = "pass" if passed else "fail" if started else "no build"
     except subprocess.TimeoutExpired:
         text, outcome = "", "timeout"
         with open(log, "a") as handle:
             handle.write("time-out after %d s\n" % RUN_TIMEOUT_S)
-    cycles = re.search(r"^(\d+) cycles$", text, re.M)
+    cycles = re.search(r"^(\d+) cycles\b", text, re.M)
     return outcome, int(cycles.group(1)) if cycles else 0
 
 
@@ -425,20 +458,25 @@ def prove(row, spec, clean, copy):
     """Equivalence of a surviving mutant with the clean unit, at the pnr size."""
     module, _, nets = spec.partition(":")
     nets, _, settings = nets.partition(":")
-    files = [l.strip() for l in open(os.path.join(ROOT, "rtl", "recon.f"))
-             if l.strip().startswith("rtl/") and not l.strip().endswith("ao_recon.v")]
+    # A unit of a companion block is read from that block's list at its
+    # default parameters, because the pnr size is the kernel's
+    top = block_of(module) or "ao_recon"
+    files = [l.strip() for l in open(os.path.join(ROOT, "rtl", top[3:] + ".f"))
+             if l.strip().startswith("rtl/") and not l.strip().endswith(top + ".v")]
     known = re.findall(r"parameter\s+integer\s+(\w+)",
                        open(os.path.join(ROOT, "rtl", module + ".v")).read())
     sizes = {name: value for name, value in re.findall(
         r"CFG_(\w+)\s*=\s*(\d+);", open(os.path.join(
-            ROOT, "rtl", "include", "ao_size_pnr.vh")).read()) if name in known}
+            ROOT, "rtl", "include", "ao_size_pnr.vh")).read())
+        if name in known and not block_of(module)}
     sizes.update(item.split("=", 1) for item in settings.split("+") if item)
     script = []
     for side, tree in (("gold", clean), ("gate", copy)):
         script += ["read_verilog -sv -I %s/rtl/include %s" % (
                        tree, " ".join(os.path.join(tree, f) for f in files)),
                    "chparam %s %s" % (" ".join("-set %s %s" % item
-                                               for item in sorted(sizes.items())), module),
+                                               for item in sorted(sizes.items())), module)
+                   if sizes else "",
                    "prep -flatten -top %s" % module, "memory_map", "async2sync",
                    "opt_clean", "rename -top %s" % side, "design -stash %s" % side]
     script += ["design -copy-from %s -as %s %s" % (side, side, side) for side in ("gold", "gate")]
@@ -486,8 +524,9 @@ def run(args):
     for row in rows:
         for test in tests_of(row) or []:
             needed[test["name"]] = test
-    for case in sorted({t["case"] for t in needed.values() if t["kind"] == "case"}):
-        run_tests.generate_case(case, build, case, None)
+    cases = {t["case"]: t["kind"] for t in needed.values() if t["kind"] in run_tests.CASE_KINDS}
+    for case, kind in sorted(cases.items()):
+        run_tests.generate_case(case, build, case, None, kind)
     clean, _ = make_copy({"id": "clean"}, build)
     limits, broken = {}, []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
