@@ -59,7 +59,8 @@ UNIT_TESTS = {
     "ao_sorter_merge_node": "unit_sorter_merge_node_*,sorter_smoke",
     "ao_sorter_window": "sorter_window_edges,sorter_multiples,sorter_smoke",
     "ao_sorter_delayed": "sorter_delay_limits,sorter_energy_delayed,sorter_smoke",
-    "ao_sorter_queue": "sorter_smoke,sorter_stall_burst,sorter_delay_limits",
+    "ao_sorter_queue": "sorter_smoke,sorter_stall_burst,sorter_delay_limits,"
+                       "sorter_delay_limits_depth64",
     "ao_sorter_pair": "unit_sorter_pair_*,sorter_multiples",
     "ao_sorter_format": "sorter_smoke,sorter_flush_open,sorter_mark_reseed",
     "ao_sorter_regs": "sorter_registers,sorter_counters,sorter_smoke",
