@@ -29,24 +29,30 @@ known issue and does not fail ``make test``.
                                                       about 10% fails ``make test`` while the target still
                                                       holds. A set long enough to close that gap would take
                                                       several times as long to write and run.
-   2    Equivalence of the flat netlist not proved    ``make eqcheck`` proves all 35 units of the recon build at
-                                                      the pnr size, each synthesized alone with the project's
-                                                      script, and the top's glue with every unit boxed (27
-                                                      minutes on two threads). The flat netlist that layout
-                                                      takes and the routed netlist are optimized across unit
-                                                      boundaries and are not covered by these proofs. The single
-                                                      proof of the flat top (``make eqcheck-flat``) ended
-                                                      undecided twice on older RTL (the reset synchronizer flop
-                                                      found no partner in the reference), which counts as a
-                                                      failure, and has not been rerun. The whole setup as one
-                                                      unit found no answer within 1,800 s, so it is proved as
-                                                      its own units and its glue.
-   3    Gate level runs one case without timing       ``make gls`` passed ``top_smoke_4lane`` on the routed
-                                                      netlist of ``make pnr`` from unknown values (7,025
-                                                      checks). It is the only case run at gate level, and it
-                                                      runs without timing (``-nospecify``). The float64 ratio
-                                                      check and counter deposits are not available on a flat
-                                                      netlist.
+   2    Layout takes the joined netlist, not the flat Layout takes the unit netlists of the equivalence check,
+        one                                           each synthesized alone and joined under the glue, so that
+                                                      the unit proofs cover it and the routed netlist is proved
+                                                      against it (``make equiv``). Optimization stops at every
+                                                      unit boundary, so on the release RTL the joined netlist
+                                                      holds 6.2% more cells, 7.8% more registers and 4.1% more
+                                                      area than the flat one in the recon build, and 5.2%, 6.6%
+                                                      and 5.0% more in the sens build. On the RTL of the last
+                                                      finished layout the joined recon netlist routed with 169
+                                                      ps less setup slack at WC than the flat one (+119.7
+                                                      against +288.4 ps) and 2.1 points more utilization. The
+                                                      flat netlist of ``make synth-pnr`` is not laid out and not
+                                                      proved. The whole setup as one unit found no answer within
+                                                      1,800 s, so it is proved as its own units and its glue.
+   3    Gate level runs one case a build without      ``make gls`` passed ``top_smoke_4lane`` on the routed
+        timing                                        recon netlist of the RTL before the precision rework
+                                                      (7,025 checks). No routed netlist of the release RTL or of
+                                                      the sens build exists, so on the release RTL the cases ran
+                                                      on the joined netlists instead (``sens`` passed with 5,717
+                                                      checks; ``top_smoke_4lane`` had not finished when this
+                                                      list was written). These are the only cases run at gate
+                                                      level, and they run without timing (``-nospecify``). The
+                                                      float64 ratio check and counter deposits are not available
+                                                      on a flat netlist.
    4    Ideal-clock timing is negative after          By the synthesis tool's ideal-clock view with fan-out
         synthesis                                     wires and no buffering, the worst paths of ``make
                                                       synth-pnr`` are the control state's fan-out to the write
@@ -56,7 +62,7 @@ known issue and does not fail ``make test``.
                                                       multiply (-149 ps). The tool spends spare time on area
                                                       until its own layout estimate is just met, so these
                                                       figures move by 100 ps or more between runs and serve only
-                                                      to rank paths. The routed figures of ``make pnr`` (+288 ps
+                                                      to rank paths. The routed figures of ``make pnr`` (+120 ps
                                                       at WC) are the measure.
    5    Per-event accuracy needs FLOOR by the rule    The 2^-10 target holds where FLOOR follows the rule of the
                                                       interface specification, section 6.8, which now asks S >=
@@ -72,15 +78,18 @@ known issue and does not fail ``make test``.
                                                       4.7% of the events of its two subsets. The same case on the
                                                       former formats gives 1.9 x 10^-4 at the same FLOOR, which
                                                       the former rule could not program (249 counts).
-   6    Sens build not laid out                       The sens build is synthesized at the pnr size (``make
-                                                      synth-sens-pnr``, layout estimate met by 17 ps) but has
-                                                      not been through layout. Its lane scale now takes its
-                                                      multiply in pieces over three stages. By the ideal-clock
-                                                      view its worst paths are the accumulator mask fan-out
-                                                      (-262 ps), the lane increment (-182 ps) and the setup's
-                                                      length product (-181 ps). The sweep's reciprocal into the
-                                                      scale multiply measured -380 ps in one synthesis and -98
-                                                      ps in the next.
+   6    Sens build not laid out                       ``make pnr-sens`` lays out the sens build with the
+                                                      configuration, constraints and criteria of the recon
+                                                      build, on the same die, where its effective utilization at
+                                                      floorplan is 42%. Its floorplan placed all 82 macros. Its
+                                                      first run, on the release RTL, was stopped in global
+                                                      placement together with the recon layout of that RTL,
+                                                      because the machine was loaded far past its cores (a load
+                                                      of 40 to 58 on eight) and neither run would have finished
+                                                      before the release. Its unit proofs (32 of 32 proved) and
+                                                      its case on the joined netlist (passed, 5,717 checks) ran.
+                                                      No routed figure, routed proof or routed gate-level run of
+                                                      the sens build exists.
    7    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
                                                       sixteen voxels a cycle, which is large for a sweep that
                                                       runs once per sensitivity image.
@@ -141,4 +150,17 @@ known issue and does not fail ``make test``.
                                                       layout and equivalence figures of the README and the
                                                       Synthesis and Timing notes belong to the RTL before the
                                                       rework.
+   16   Layout of the release RTL not finished        The routed figures and the routed proof are of the RTL of
+                                                      commit 33fd192, before the precision rework of the setup
+                                                      and stepper and the RAM wrapper's word select. ``make
+                                                      pnr`` on the release RTL was started and stopped in global
+                                                      placement, as told under item 6, after its placement had
+                                                      run about eight times slower than the run of the earlier
+                                                      RTL. On the release RTL every unit proof of both builds
+                                                      passed (36 of 36 and 32 of 32), and the joined sens
+                                                      netlist passed its gate-level case, but no routed netlist
+                                                      of it exists. These runs are of commit 9b7f6d3. The later
+                                                      change of every kernel module to one port style and the
+                                                      VERSION of 1.1 have not been through layout, equivalence
+                                                      or gate level.
    ==== ============================================= ==========================================================

@@ -192,30 +192,47 @@ clock tree and port buffers.
                                                    82 macros
    Matching loop         two iterations within a   +516 ps (full size),      make synth           met
                          cycle at 384 MHz          +655 ps (pnr size)        make synth-pnr
-   Routing               every net routed          every net routed, 0       make pnr             met
+   Routing               every net routed          every net routed, 0       make pnr             open
                                                    antenna violations
-   Router DRC            no violation              0 after detailed route    make pnr             met
-   Routed setup, WC      no negative slack at 384  +288.4 ps worst, TNS 0    make pnr             met
-                         MHz
-   Routed hold, BC       no negative slack         +14.7 ps worst            make pnr             met
-   Routed equivalence    routed netlist proved     35 of 35 units proved,    make eqcheck         missed
-                         equal to the RTL          each synthesized alone;
-                                                   flat and routed netlists
-                                                   not proved
-   Routed gate level     top_smoke_4lane passes    passed, 7,025 checks      make gls             met
-                         from unknown values, and
-                         every control output is
-                         known after reset
+                                                   (recon, RTL before the
+                                                   precision rework)
+   Router DRC            no violation              0 after detailed route    make pnr             open
+                                                   (same layout)
+   Routed setup, WC      no negative slack at 384  +119.7 ps worst, TNS 0    make pnr             open
+                         MHz                       (same layout)
+   Routed hold, BC       no negative slack         +16.8 ps worst (same      make pnr             open
+                                                   layout)
+   Sens layout           as the recon build        not laid out, run stopped make pnr-sens        missed
+   Routed equivalence    routed netlist proved     same layout: 35 of 35     make equiv, make     open
+                         equal to the RTL          units and routed against  equiv-sens
+                                                   joined proved; release
+                                                   RTL: 36 of 36 recon and
+                                                   32 of 32 sens units
+                                                   proved, no routed netlist
+   Routed gate level     top_smoke_4lane and sens  top_smoke_4lane passed,   make gls, make       open
+                         pass from unknown values, 7,025 checks (same        gls-sens
+                         and every control output  layout); sens not run on
+                         is known after reset      a routed netlist; on the
+                                                   joined netlists of the
+                                                   release RTL sens passed
+                                                   (5,717 checks) and
+                                                   top_smoke_4lane had not
+                                                   finished
    ===================== ========================= ========================= ==================== =======
 
-The layout is of the recon build at the pnr size on the release RTL: a
-core of 211,500 um\ :sup:`2` at 57.3% utilization with 640,146 standard cells
-and 109 macros (Synthesis and Timing, section 5). The gate-level case ran on
-that routed netlist. Each unit proof of ``make eqcheck`` covers its unit
-synthesized alone, so the flat netlist that layout takes is not proved, and
-the proof of the flat top ended undecided on older RTL. The sens build has
-not been through layout. The synthesis figures were measured on a fresh
-clone of the release RTL.
+Layout takes the units of the equivalence check, each synthesized alone and
+joined under the glue of the top. The last finished layout is of the recon
+build on the RTL of commit 33fd192, before the precision rework and the RAM
+wrapper's word select: a core of 211,500 um\ :sup:`2` at 59.4% utilization
+with 664,138 standard cells and 109 macros (Synthesis and Timing, section
+5). Its units and its routed netlist were proved, and the gate-level case
+passed on it. The layouts of the release RTL and of the sens build were
+stopped in global placement on an overloaded machine, so the routed targets
+stay open on the release RTL and the sens layout is missed (Known Issues).
+On the release RTL every unit proof of both builds passed. These runs are of
+the RTL of commit 9b7f6d3, and the later change of every kernel module to
+one port style and the VERSION of 1.1 have not been through them. The
+synthesis figures were measured on a fresh clone of the release RTL.
 
 3 Continuous Integration
 ========================
@@ -275,17 +292,24 @@ threads on a shared eight-core machine, unless the row says otherwise.
                                                                                    simulation
    mutants-all      every row of the mutation table              passed, M126      27 min with four jobs on the
                                                                  open              shared machine
-   pnr              recon build at the pnr size through layout   met, +288.4 ps    30 min on six threads
-                                                                 WC, +14.7 ps BC,
+   pnr              recon build at the pnr size through layout   met, +119.7 ps    61 min on four threads, RTL of
+                                                                 WC, +16.8 ps BC,  commit 33fd192; release RTL stopped
                                                                  0 DRC
-   eqcheck          every unit of the pnr size against its RTL   35 of 35 proved   27 min on two threads
-   gls              top_smoke_4lane on the routed netlist        passed            2.3 min
+   pnr-sens         sens build at the pnr size through layout    not finished      stopped in global placement
+   equiv            recon units, then routed against joined      36 of 36 units    40 min on two threads; routed step
+                                                                 proved            38 s on the RTL of 33fd192
+   equiv-sens       sens units, then routed against joined       32 of 32 units    10 min on two threads
+                                                                 proved, routed
+                                                                 not run
+   gls              top_smoke_4lane on the routed recon netlist  passed            10 min, RTL of commit 33fd192
+   gls-sens         sens on the routed sens netlist              not run           no routed sens netlist
    ================ ============================================ ================= ===================================
 
 The layout, equivalence and gate-level runs were made in a working copy,
-from an exported copy of the release RTL, with the thread counts given.
-``make gls`` needs the routed netlist of ``make pnr`` and stops at once
-without it, and ``GLS_NETLIST`` names another netlist.
+with the thread counts given, on a machine loaded far past its eight cores,
+which made every run several times slower than on an idle machine.
+``make gls`` and ``make gls-sens`` need the routed netlist of their build and
+stop at once without it, and ``GLS_NETLIST`` names another netlist.
 
 5 Known Issues
 ==============
@@ -294,7 +318,8 @@ The Known Issues document lists every open issue, missed target and feature
 not yet built, each with its reason, and it is part of this release. The
 main ones are listed below.
 
-* Equivalence is proved unit by unit, not for the flat netlist that layout
-  takes.
+* The layouts of the release RTL and of the sens build did not finish.
+* Layout takes the joined unit netlists, which cost cells, registers and
+  setup slack against the flat netlist.
 * One survivor of the mutation table (M126) is open.
 * The per-event accuracy target holds under the FLOOR rule only.

@@ -90,12 +90,13 @@ machine.
 | `make synth` | recon build at full size | 4.3 min and 4.1 GB, measured |
 | `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1.5 min a seed, measured |
 | `make mutants-all` | every row of the mutation table | 27 min with four jobs on the shared machine, measured |
-| `make pnr` | recon build at the pnr size through layout | 30 min on six threads |
-| `make eqcheck` | every unit of the pnr size, synthesized alone, against its RTL | 27 min on two threads |
-| `make gls` | `top_smoke_4lane` on the routed netlist from unknown values | 2.3 min |
+| `make pnr`, `make pnr-sens` | recon and sens builds at the pnr size through layout, from their unit netlists joined | 61 min on four threads for the recon build on a loaded machine (RTL before the precision rework); no finished run of the release RTL or the sens build |
+| `make equiv`, `make equiv-sens` | every unit against its RTL, then the routed netlist against the joined netlist | unit proofs 40 min (recon) and 10 min (sens) on two threads on a loaded machine, routed proof 38 s to 4 min |
+| `make gls`, `make gls-sens` | `top_smoke_4lane` and `sens` on the routed netlists from unknown values | 10 min for `make gls` on a loaded machine; no routed sens netlist |
 
-`make gls` takes another netlist by `GLS_NETLIST`, and stops at once when no
-routed netlist exists.
+`make gls` and `make gls-sens` take another netlist by `GLS_NETLIST`, and
+stop at once when no routed netlist exists. `make equiv` proves the netlists
+that the last `make pnr` built.
 
 ## Measured results
 
@@ -111,18 +112,23 @@ routed netlist exists.
 | Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +17 ps slack, 368,634 cells, 82 macros | `make synth-sens-pnr` |
 | Synthesis at full size, layout estimate | 384 MHz | +51 ps slack, 918,520 cells, 9,229 macros | `make synth` |
 | Matching loop at two iterations | 384 MHz | +655 ps slack at the pnr size, +516 ps at full size | `make synth-pnr`, `make synth` |
-| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | +288.4 ps, TNS 0 | `make pnr` |
-| Routed hold slack at BC, pnr size | no negative slack | +14.7 ps | `make pnr` |
-| Router DRC violations, every net routed | none | 0, and 0 antenna violations | `make pnr` |
-| Routed netlist equal to the RTL | proved | 35 of 35 units proved, each synthesized alone; the flat netlist is not proved | `make eqcheck` |
-| `top_smoke_4lane` on the routed netlist from unknown values | passes | passed, 7,025 checks | `make gls` |
+| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | +119.7 ps, TNS 0, recon build on the RTL before the precision rework; the release RTL and the sens build have no finished layout | `make pnr` |
+| Routed hold slack at BC, pnr size | no negative slack | +16.8 ps, same layout | `make pnr` |
+| Router DRC violations, every net routed | none | 0, and 0 antenna violations, same layout | `make pnr` |
+| Routed netlist equal to the RTL | proved | same layout: 35 of 35 units and the routed netlist against the joined netlist proved; release RTL: 36 of 36 recon units and 32 of 32 sens units proved, no routed netlist | `make equiv`, `make equiv-sens` |
+| `top_smoke_4lane` on the routed recon netlist from unknown values | passes | passed, 7,025 checks, same layout | `make gls` |
+| `sens` on the routed sens netlist from unknown values | passes | not run, no sens layout; passed, 5,717 checks on the joined sens netlist of the release RTL | `make gls-sens` |
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
 | Test plan cover points | all | 132 of 132 | `make coverage` |
 | Mutants killed or proved equivalent | every row, at most two waived | 112 killed, 6 equivalent, 2 waived, 1 open of 121 | `make mutants-all` (one run) |
 | Proofs at the formal size | all | 31 of 31 tasks pass; the three zero-exponent equivalence proofs added since pass, run alone | `make formal` |
 
-The layout of the pnr size has a 470 x 470 um die, 57.3% utilization,
-640,146 standard cells and 109 register-file macros. The Release 1.0 Notes give the source of every figure,
+Layout takes the units of the equivalence check, each synthesized alone and
+joined under the glue of the top. The last finished layout, of the recon build
+on the RTL before the precision rework, has a 470 x 470 um die at 59.4%
+utilization with 664,138 standard cells and 109 register-file macros. The
+layouts of the release RTL and of the sens build were stopped before they
+finished. The Release 1.0 Notes give the source of every figure,
 the Synthesis and Timing notes in `syn/` the counts, per-unit paths and
 layout state, and the notes in `dv/formal`, `dv/mutants` and `dv/perf` the
 proofs, the mutation results and the throughput breakdown.
@@ -130,10 +136,10 @@ proofs, the mutation results and the throughput breakdown.
 ## Known issues
 
 The Known Issues document in `doc/` lists every open issue, missed target
-and unbuilt feature with its reason. The main ones are the equivalence
-proof, which covers every unit synthesized alone but not the flat netlist
-that layout takes, the open mutant M126, the sens build, which has not been
-through layout, the per-event precision target, which holds where FLOOR
+and unbuilt feature with its reason. The main ones are the layouts of the
+release RTL and of the sens build, which did not finish, the cost of the
+joined netlist that layout takes, the open mutant M126, the per-event
+precision target, which holds where FLOOR
 follows the rule of the specification, and the precision rework of the
 setup and stepper, which has not been synthesized yet.
 
