@@ -13,7 +13,7 @@ FORMAL_TASKS_screen  := forward forward_sens cover cover_sens
 FORMAL_TASKS_lane    := slot engine_fwd engine_bwd bounded cover_slot cover_real \
                         cover_engine_fwd cover_engine_bwd bound_fwd bound_bwd complete cover_complete
 FORMAL_TASKS_fnorm_zero := floor cover_floor_zero
-FORMAL_TASKS_sorter_merge := order nolate cover
+FORMAL_TASKS_sorter_merge := order nolate cover tree cover_tree
 FORMAL_TASKS_sorter_input := screen cover
 FORMAL_TASKS_sorter_window := group cover
 FORMAL_TASKS_sorter_delayed := queue cover
