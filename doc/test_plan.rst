@@ -658,9 +658,8 @@ case reaches them by reading its counters. The groups are listed below.
 The sorter's rows of the suite run in ``make coverage`` like the kernel's,
 with ``ao_sorter_cover`` bound, and their figures count in the same totals.
 The figures below were printed by ``make coverage`` with ``ONLY`` naming the
-39 sorter rows that the suite held at ``d46db77`` (section 8.1 without
-``unit_sorter_merge_node_settle``), with ``JOBS=2``. Every one of them
-passed, and no exclusion applies to a sorter file.
+40 sorter rows of section 8.1, with ``JOBS=2``, at ``18cc40c``. Every one of
+them passed, and no exclusion applies to a sorter file.
 
 .. table:: Sorter coverage by file
 
@@ -670,20 +669,22 @@ passed, and no exclusion applies to a sorter file.
    ``ao_reset_sync.v``          1 / 1        100.0    2 / 2        100.0
    ``ao_sorter_delayed.v``      41 / 41      100.0    44 / 46      95.7
    ``ao_sorter_format.v``       6 / 22       27.3     10 / 14      71.4
-   ``ao_sorter_input.v``        36 / 36      100.0    41 / 42      97.6
+   ``ao_sorter_input.v``        26 / 46      56.5     41 / 42      97.6
    ``ao_sorter_merge.v``        13 / 13      100.0    12 / 12      100.0
-   ``ao_sorter_merge_node.v``   50 / 50      100.0    24 / 24      100.0
+   ``ao_sorter_merge_node.v``   52 / 52      100.0    24 / 24      100.0
    ``ao_sorter_pair.v``         49 / 49      100.0    68 / 68      100.0
    ``ao_sorter_queue.v``        5 / 5        100.0    16 / 16      100.0
-   ``ao_sorter_regs.v``         129 / 129    100.0    90 / 90      100.0
+   ``ao_sorter_regs.v``         130 / 130    100.0    92 / 92      100.0
    ``ao_sorter_window.v``       37 / 37      100.0    44 / 44      100.0
-   total                        367 / 383    95.8     351 / 358    98.0
+   total                        360 / 396    90.9     353 / 360    98.1
    ============================ ============ ======== ============ ========
 
-Both totals are above the 90 % limit. ``ao_sorter.v`` holds instances only.
-The 16 missed lines of ``ao_sorter_format.v`` lie in one block that no run
-executes, and they are neither explained nor excluded yet. The sorter's cover
-bins hit are given below by group.
+Both totals are above the 90 % limit, the line total narrowly.
+``ao_sorter.v`` holds instances only. The 16 missed lines of
+``ao_sorter_format.v`` and the 20 of ``ao_sorter_input.v`` lie almost all in
+blocks near the top of each file that no run executes. They are neither
+explained nor excluded yet, so the line figure includes them. The sorter's
+cover bins hit are given below by group.
 
 .. table:: Sorter cover bins by group
 
