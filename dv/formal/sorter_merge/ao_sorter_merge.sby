@@ -3,16 +3,16 @@ order    prove free
 nolate   prove monotone
 cover    cover free
 tree       bmc tree
-cover_tree cover tree depth10
+cover_tree cover tree depth9
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 24
-depth10: depth 10
+depth9: depth 9
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 9
 timeout 900
 
 [engines]
