@@ -68,3 +68,43 @@ of ``dv/tests/suite.txt`` unless another make target is named.
    R5    CLEAR_ACC and RUN pending together have no   medium   CLEAR_ACC always goes first and RUN waits for  top_control_modes (one write
          stated order.                                         CLEAR to end.                                  with both bits)
    ===== ============================================ ======== ============================================== ===============================
+
+2 Coincidence Sorter
+====================
+
+The sorter plan was reviewed by one reviewer who read the requirements and
+the plan only. Each finding was checked against the plan and fixed there
+before design. The table gives each finding with the test or proof that now
+covers it. A proof is named as ``make formal`` with its task.
+
+.. table:: Sorter review findings
+
+   ===== ============================================ ======== ============================================== ===============================
+   No.   Failing case                                 Severity Fix                                            Covered by
+   ===== ============================================ ======== ============================================== ===============================
+   S1    Input 0 sends a time word at t = 1000 and a  high     Every node orders by {time, input index}. The  sorter_equal_times (equal
+         single at 1000 one cycle later, while input           higher-index side passes an empty lower-index  times in one cycle and in
+         1's single at 1000 passes the empty side              side only when strictly earlier.               different cycles),
+         first and opens the group. The opener and                                                            unit_sorter_merge_node_*,
+         the delayed pairs then depend on link                                                                make formal (sorter_merge
+         timing.                                                                                              order)
+   S2    DELAY = 6 x WINDOW with eight opener entries high     A full queue stalls the prompt window, and the sorter_delay_limits,
+         and one opener every WINDOW + 1: the delayed          stall ends because the newest opener has       sorter_delay_limits_depth8
+         window lags by its FIFO and any output stall,         already entered the delayed FIFO. WINDOW <     (DELAY at both limits, delayed
+         the queue overflows and openers are                   DELAY <= (OPENER_DEPTH - 2) x WINDOW.          output stalled), make formal
+         overwritten. DELAY below WINDOW puts true                                                            (sorter_delayed queue)
+         partners into delayed pairs.
+   S3    Node timeouts fire on a RUN pause and drop   high     Timeouts belong to inputs and count only while sorter_run_pause,
+         healthy singles as late, and with four                RUN is one and a node waits on the input. A    sorter_dead_input,
+         inputs a root and a leaf time out together.           quiet input is later than any element, and     sorter_dead_input2, make formal
+         Drops depend on FIFO occupancy and cannot be          late drops happen at the leaf.                 (sorter_merge nolate)
+         charged to an input.
+   S4    Under the energy policy a delayed group of   medium   The delayed policy is stated on partners.      sorter_energy_delayed,
+         an opener and two partners gives no pair or           Every delayed pair contains the opener.        unit_sorter_pair_delayed
+         (opener, s1), depending on the order of the
+         rules.
+   S5    At 150 million singles a second a 32-bit     medium   48-bit counters with the high word latched on  sorter_counters (latch read,
+         counter saturates within a minute, and a              a low-word read. COUNTER_CLEAR only while RUN  deposit near saturation),
+         COUNTER_CLEAR in mid-run breaks the counter           is zero and the block is empty.                sorter_registers (clear while
+         balance.                                                                                             busy refused)
+   ===== ============================================ ======== ============================================== ===============================
