@@ -81,15 +81,16 @@ known issue and does not fail ``make test``.
    6    Sens build not laid out                       ``make pnr-sens`` lays out the sens build with the
                                                       configuration, constraints and criteria of the recon
                                                       build, on the same die, where its effective utilization at
-                                                      floorplan is 42%. Its floorplan placed all 82 macros. Its
-                                                      first run, on the release RTL, was stopped in global
-                                                      placement together with the recon layout of that RTL,
-                                                      because the machine was loaded far past its cores (a load
-                                                      of 40 to 58 on eight) and neither run would have finished
-                                                      before the release. Its unit proofs (32 of 32 proved) and
-                                                      its case on the joined netlist (passed, 5,717 checks) ran.
-                                                      No routed figure, routed proof or routed gate-level run of
-                                                      the sens build exists.
+                                                      floorplan is 42%. Its floorplan placed all 82 macros. Two
+                                                      runs on the release RTL were stopped in global placement
+                                                      together with those of the recon build, the first because
+                                                      the machine was loaded far past its cores (a load of 40 to
+                                                      58 on eight), the second, started when the load fell,
+                                                      because the load rose again, so neither would have
+                                                      finished before the release. Its unit proofs (32 of 32
+                                                      proved) and its case on the joined netlist (passed, 5,717
+                                                      checks) ran. No routed figure, routed proof or routed
+                                                      gate-level run of the sens build exists.
    7    Sens sweep area                               The sens sweep instantiates sixteen reciprocals to keep
                                                       sixteen voxels a cycle, which is large for a sweep that
                                                       runs once per sensitivity image.
@@ -153,14 +154,14 @@ known issue and does not fail ``make test``.
    16   Layout of the release RTL not finished        The routed figures and the routed proof are of the RTL of
                                                       commit 33fd192, before the precision rework of the setup
                                                       and stepper and the RAM wrapper's word select. ``make
-                                                      pnr`` on the release RTL was started and stopped in global
-                                                      placement, as told under item 6, after its placement had
-                                                      run about eight times slower than the run of the earlier
-                                                      RTL. On the release RTL every unit proof of both builds
-                                                      passed (36 of 36 and 32 of 32), and the joined sens
-                                                      netlist passed its gate-level case, but no routed netlist
-                                                      of it exists. These runs are of commit 9b7f6d3. The later
-                                                      change of every kernel module to one port style and the
-                                                      VERSION of 1.1 have not been through layout, equivalence
-                                                      or gate level.
+                                                      pnr`` on the release RTL was started twice and stopped in
+                                                      global placement both times, as told under item 6, the
+                                                      first time after its placement had run about eight times
+                                                      slower than the run of the earlier RTL. On the release RTL
+                                                      every unit proof of both builds passed (36 of 36 and 32 of
+                                                      32), and the joined sens netlist passed its gate-level
+                                                      case, but no routed netlist of it exists. These runs are
+                                                      of commit 9b7f6d3. The later change of every kernel module
+                                                      to one port style and the VERSION of 1.1 have not been
+                                                      through layout, equivalence or gate level.
    ==== ============================================= ==========================================================
