@@ -88,12 +88,12 @@ covers it. A proof is named as ``make formal`` with its task.
          first and opens the group. The opener and                                                            unit_sorter_merge_node_*,
          the delayed pairs then depend on link                                                                make formal (sorter_merge
          timing.                                                                                              order)
-   S2    DELAY = 6 x WINDOW with eight opener entries high     A full queue stalls the prompt window, and the sorter_delay_limits,
-         and one opener every WINDOW + 1: the delayed          stall ends because the newest opener has       sorter_delay_limits_depth8
-         window lags by its FIFO and any output stall,         already entered the delayed FIFO. WINDOW <     (DELAY at both limits, delayed
-         the queue overflows and openers are                   DELAY <= (OPENER_DEPTH - 2) x WINDOW.          output stalled), make formal
-         overwritten. DELAY below WINDOW puts true                                                            (sorter_delayed queue)
-         partners into delayed pairs.
+   S2    DELAY = 6 x WINDOW with eight opener         high     A full queue stalls the prompt window, and the sorter_delay_limits,
+         entries and one opener every WINDOW + 1: the          stall ends because the newest opener has       sorter_delay_limits_depth8
+         delayed window lags by its FIFO and any               already entered the delayed FIFO. WINDOW <     (DELAY at both limits, delayed
+         output stall, the queue overflows and                 DELAY <= (OPENER_DEPTH - 2) x WINDOW.          output stalled), make formal
+         openers are overwritten. DELAY below WINDOW                                                          (sorter_delayed queue)
+         puts true partners into delayed pairs.
    S3    Node timeouts fire on a RUN pause and drop   high     Timeouts belong to inputs and count only while sorter_run_pause,
          healthy singles as late, and with four                RUN is one and a node waits on the input. A    sorter_dead_input,
          inputs a root and a leaf time out together.           quiet input is later than any element, and     sorter_dead_input2, make formal

@@ -495,7 +495,7 @@ The outcomes below hold wherever requests meet on one resource.
    ================================================ =========================================================
    Case                                             Outcome
    ================================================ =========================================================
-   equal times on several inputs, any arrival cycles merged in input index order (section 5.3)
+   equal times on several inputs, in any cycles     merged in input index order (section 5.3)
    equal times within one input                     merged in stream order
    a single at exactly t0 + WINDOW                  joins the group
    a single at exactly t0 + DELAY or + DELAY +      is a partner
