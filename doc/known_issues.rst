@@ -164,4 +164,17 @@ known issue and does not fail ``make test``.
                                                       of commit 9b7f6d3. The later change of every kernel module
                                                       to one port style and the VERSION of 1.1 have not been
                                                       through layout, equivalence or gate level.
+   17   Sorter flat netlist not proved                Layout takes the sorter's units, each synthesized alone
+                                                      and joined (83,346 cells), and ``make equiv-sorter``
+                                                      proves every unit and the routed netlist against the
+                                                      joined one. The flat netlist of ``make synth-sorter``
+                                                      (76,870 cells), whose counts the Synthesis and Timing
+                                                      notes give, is not proved: a single proof of it against
+                                                      the RTL, on the sorter RTL before the eight-entry group
+                                                      buffers, had no answer after 1,577 s of its 3,600 s
+                                                      budget and was stopped.
+   18   Sorter gate level runs one case without       ``make gls-sorter`` runs ``sorter_smoke`` only, without
+        timing                                        timing (``-nospecify``). Counter deposits land in the
+                                                      gate-level shell, so ``sorter_counters`` can't pass on a
+                                                      netlist.
    ==== ============================================= ==========================================================
