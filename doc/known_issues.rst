@@ -122,11 +122,16 @@ known issue and does not fail ``make test``.
                                                       ``ao_setup_recip`` has two mutants,
                                                       because it has only two distinct lines that a fault can be
                                                       drawn on.
-   11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (66
-                                                      of 121) to keep CI short. ``make mutants-all`` runs the
-                                                      whole table. One run of it on the release RTL, with four
+   11   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit (84
+                                                      of 151, 18 of them sorter rows) to keep CI short. With
+                                                      three jobs on the shared machine it passed in 13 minutes.
+                                                      ``make mutants-all`` runs the whole table. One run of it
+                                                      on the release RTL over the 121 kernel rows, with four
                                                       jobs on the shared machine, took 27 minutes and passed:
                                                       112 killed, 6 proved equivalent, 2 waived and M126 open.
+                                                      The 30 sorter rows give 29 killed and M167 proved
+                                                      equivalent, none waived or open. The whole table of 151
+                                                      rows holds 141 killed, 7 equivalent, 2 waived and 1 open.
    12   Setup flop count                              The carried fields of the setup now sit in circular
                                                       buffers (5,847 flops against 9,215 for the delay lines),
                                                       but the multiplies cut into pieces added pipeline flops,

@@ -50,7 +50,7 @@ MUTANT_PROOFS += M129:ao_lane_scale: M130:ao_lane_scale:
 MUTANT_PROOFS += M134:ao_sweep_sens:force_zero_c1
 # M167: the mark of a node output reaches only the parent's settle counter,
 # which a parent above other nodes does not have, because the tree is complete
-# at every allowed INPUTS. Proved at the default of four inputs.
+# at every allowed INPUTS. Proved here at the default of four inputs.
 MUTANT_PROOFS += M167:ao_sorter_merge:ch_mark+g_node?1?.u_node.side_mark
 
 mutant_comma := ,
