@@ -557,6 +557,8 @@ own ``stall`` commands say otherwise.
                                   refused outside them
    sorter_delay_limits_depth8     sorter_delay_limits at OPENER_DEPTH = 8, where DELAY reaches
                                   six windows
+   sorter_delay_limits_depth64    sorter_delay_limits at OPENER_DEPTH = 64, where the opener
+                                  queue is held in RAM behind its prefetch buffer
    sorter_stall_burst             bursts of take-all multiples under output stalls of 100/0,
                                   90/20, 50/50 and 20/90 percent
    sorter_energy_delayed          delayed groups under the energy policy, partner ties
