@@ -148,15 +148,21 @@ known issue and does not fail ``make test``.
                                                       test`` checks the same target on shorter sets of the same
                                                       stream, ``top_throughput_full`` and
                                                       ``top_throughput_pnr``.
-   14   Precision rework not synthesized              The corrected slopes, the length's Newton step, the
-                                                      nine-stage stepper with pieced weight products and the
-                                                      wider record have not been through synthesis, layout or
-                                                      equivalence. Every multiply was cut by hand to pieces of
-                                                      about 25 x 17 bits a stage or less, but the synthesis,
-                                                      layout and equivalence figures of the README and the
-                                                      Synthesis and Timing notes belong to the RTL before the
-                                                      rework.
-   16   Layout of the release RTL not finished        The routed figures and the routed proof are of the RTL of
+   14   Recon synthesis at the pnr size misses the    ``make synth-pnr`` on the release RTL gives 637,240 cells
+        layout estimate                               (568,793 before the precision rework), 129,801 registers
+                                                      and 109 macros, and misses the synthesis tool's layout
+                                                      estimate of 384 MHz by 16 ps. The latest path is the
+                                                      stepper's accumulation of the TOF argument (``stp_arg``,
+                                                      45 bits, one add a step in a one-cycle loop), and by the
+                                                      ideal-clock view the stepper's weight product ranks next
+                                                      (-320 ps). The full size meets the estimate by 41 ps
+                                                      (``make synth``) and the sens build at the pnr size by 57
+                                                      ps (``make synth-sens-pnr``). The fix is an accumulation
+                                                      split into two halves with the carry registered between
+                                                      them, which adds a stepper stage. It was not made, and no
+                                                      layout of the release RTL exists to show whether the path
+                                                      closes after placement (item 15).
+   15   Layout of the release RTL not finished        The routed figures and the routed proof are of the RTL of
                                                       commit 33fd192, before the precision rework of the setup
                                                       and stepper and the RAM wrapper's word select. ``make
                                                       pnr`` on the release RTL was started twice and stopped in
@@ -169,7 +175,7 @@ known issue and does not fail ``make test``.
                                                       of commit 9b7f6d3. The later change of every kernel module
                                                       to one port style and the VERSION of 1.1 have not been
                                                       through layout, equivalence or gate level.
-   17   Sorter flat netlist not proved                Layout takes the sorter's units, each synthesized alone
+   16   Sorter flat netlist not proved                Layout takes the sorter's units, each synthesized alone
                                                       and joined (83,346 cells), and ``make equiv-sorter``
                                                       proves every unit and the routed netlist against the
                                                       joined one. The flat netlist of ``make synth-sorter``
@@ -178,7 +184,7 @@ known issue and does not fail ``make test``.
                                                       the RTL, on the sorter RTL before the eight-entry group
                                                       buffers, had no answer after 1,577 s of its 3,600 s
                                                       budget and was stopped.
-   18   Sorter gate level runs one case without       ``make gls-sorter`` runs ``sorter_smoke`` only, without
+   17   Sorter gate level runs one case without       ``make gls-sorter`` runs ``sorter_smoke`` only, without
         timing                                        timing (``-nospecify``). Counter deposits land in the
                                                       gate-level shell, so ``sorter_counters`` can't pass on a
                                                       netlist.

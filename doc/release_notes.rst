@@ -1,22 +1,27 @@
 .. ============================================================================
-.. release_notes.rst : contents, targets and results of release 1.0
+.. release_notes.rst : contents, targets and results of release 1.1
 .. ============================================================================
 
 ==================================
-Anchoveta-OSEM Release 1.0 Notes
+Anchoveta-OSEM Release 1.1 Notes
 ==================================
 
 1 Release
 =========
 
-Release 1.0 holds both builds of the kernel. The recon build (top
-``ao_recon``, file list ``rtl/recon.f``) is the full list-mode OSEM kernel.
-The sens build (top ``ao_sens``, file list ``rtl/sens.f``) backprojects LORs
-weighted by their multiplicative factor only and ends with a sweep that
-writes the inverse sensitivity image. It has no TOF check, image banks,
-forward pass, ratio unit or update multiply. The VERSION register of both
-builds reads 0x00010000 (Anchoveta-OSEM Interface Specification, section
-8.1), which every top-level case of the suite checks.
+Release 1.1 holds both builds of the kernel and its first companion block,
+the coincidence sorter (section 3). The kernel's numeric formats were
+reworked for this release (Anchoveta-OSEM Interface Specification, section
+6.8), so the per-event accuracy target now holds for any image that the
+IMG_FRAC range allows, at a FLOOR that can be programmed.
+
+The recon build (top ``ao_recon``, file list ``rtl/recon.f``) is the full
+list-mode OSEM kernel. The sens build (top ``ao_sens``, file list
+``rtl/sens.f``) backprojects LORs weighted by their multiplicative factor only
+and ends with a sweep that writes the inverse sensitivity image. It has no
+TOF check, image banks, forward pass, ratio unit or update multiply. The
+VERSION register of both builds reads 0x00010001 (Anchoveta-OSEM Interface
+Specification, section 8.1), which every top-level case of the suite checks.
 
 The tops take their size as parameters, whose defaults are the full size.
 Each of the three sizes below also exists as a localparam include file.
@@ -44,8 +49,8 @@ over 4,096 bits is tiled from the PDK's 128 x 64 register-file macros. The
 recon build then holds 109 macros at the pnr size and 9,229 at the full size,
 of which 96 and 9,216 are bank macros.
 
-2 Targets and Results
-=====================
+2 Kernel Targets and Results
+============================
 
 Every target of the requirements is listed below with its measured figure
 and the make target that measured it. Each figure comes from the last run of
@@ -73,9 +78,12 @@ The figures of the data path are listed below.
    Throughput in CI      as above, 20,000 events   14.957 and 8.586 cycles   make test            met
                          at full size and 3,000 at an event                  top_throughput_full,
                          the pnr size                                        top_throughput_pnr
-   Per-event accuracy    forward projection within 5.84 x 10^-4 worst        make test            met
-                         2^-10 of float64 wherever (top_corners), under the
-                         it exceeds the floor      FLOOR rule
+   Per-event accuracy    forward projection within 2.09 x 10^-5 worst        make test            met
+                         2^-10 of float64 wherever (top_corners), FLOOR by
+                         it exceeds the floor      the rule
+   Accuracy at high      as above, hot region 100  7.9 x 10^-6 worst over    make test            met
+   contrast              times its background,     7,695 events, 2.8% and    (top_contrast)
+                         after one update          4.7% of events clamped
    Image accuracy        within 0.1% RMS of        0.0244% worst             make test            met
                          float64 inside the FOV    (top_corners)
                          after one subset
@@ -91,9 +99,12 @@ cases check the same target on shorter sets of the throughput stream, and
 over 20,000 events the sweep weighs about five times as much as over
 100,000 (Anchoveta-OSEM Throughput Measurement, section 3).
 
-The per-event target holds only while FLOOR follows the rule of the
-Anchoveta-OSEM Interface Specification, section 6.8, and the Known Issues
-carry the cases outside it. The accuracy figures are the worst of the cases
+The per-event target holds while FLOOR follows the rule of the
+Anchoveta-OSEM Interface Specification, section 6.8. The reworked formats
+bound the error of a forward sum over n steps by 4.8 x 10^-4 n x_max, 125
+times below the bound of release 1.0, so the rule gives a FLOOR within its
+16-count range for every image at IMG_FRAC of 8 or more at the pnr size and
+10 or more at the full size, with MULT up to 1.25. The accuracy figures are the worst of the cases
 in Anchoveta-OSEM Reference Model, section 4.1, and every case checks the
 design's results against the model to the bit. The recorded throughput
 figures come from their own two targets, outside the suite.
@@ -184,14 +195,14 @@ clock tree and port buffers.
    ===================== ========================= ========================= ==================== =======
    Target                Required                  Measured                  Make target          State
    ===================== ========================= ========================= ==================== =======
-   Full-size synthesis   synthesized with macros   +51 ps, 918,520 cells,    make synth           met
+   Full-size synthesis   synthesized with macros   +41 ps, 1,030,369 cells,  make synth           met
                          and timed at 384 MHz      9,229 macros
-   Recon synthesis, pnr  timed at 384 MHz          +27 ps, 568,793 cells,    make synth-pnr       met
+   Recon synthesis, pnr  timed at 384 MHz          -16 ps, 637,240 cells,    make synth-pnr       missed
                                                    109 macros
-   Sens synthesis, pnr   timed at 384 MHz          +17 ps, 368,634 cells,    make synth-sens-pnr  met
+   Sens synthesis, pnr   timed at 384 MHz          +57 ps, 418,397 cells,    make synth-sens-pnr  met
                                                    82 macros
-   Matching loop         two iterations within a   +516 ps (full size),      make synth           met
-                         cycle at 384 MHz          +655 ps (pnr size)        make synth-pnr
+   Matching loop         two iterations within a   +465 ps (full size),      make synth           met
+                         cycle at 384 MHz          +617 ps (pnr size)        make synth-pnr
    Routing               every net routed          every net routed, 0       make pnr             open
                                                    antenna violations
                                                    (recon, RTL before the
@@ -220,6 +231,13 @@ clock tree and port buffers.
                                                    finished
    ===================== ========================= ========================= ==================== =======
 
+The synthesis figures were measured on the release RTL. At the pnr size the
+recon build misses the synthesis tool's layout estimate by 16 ps. Its latest
+path is the stepper's accumulation of the TOF argument, which the precision
+rework widened to 45 bits, and by the pessimistic ideal-clock view the
+stepper's weight product ranks next (Known Issues). The full size, whose
+lanes are the same, meets the estimate by 41 ps.
+
 Layout takes the units of the equivalence check, each synthesized alone and
 joined under the glue of the top. The last finished layout is of the recon
 build on the RTL of commit 33fd192, before the precision rework and the RAM
@@ -231,10 +249,105 @@ stopped in global placement on an overloaded machine, so the routed targets
 stay open on the release RTL and the sens layout is missed (Known Issues).
 On the release RTL every unit proof of both builds passed. These runs are of
 the RTL of commit 9b7f6d3, and the later change of every kernel module to
-one port style and the VERSION of 1.1 have not been through them. The
-synthesis figures were measured on a fresh clone of the release RTL.
+one port style and the VERSION of 1.1 have not been through them.
 
-3 Continuous Integration
+3 Coincidence Sorter
+====================
+
+3.1 Release
+-----------
+
+The coincidence sorter (top ``ao_sorter``, file list ``rtl/sorter.f``) is the
+first companion block of the kernel and is usable alone. It takes the
+parameters INPUTS (2, 4 or 8, default 4), MULT_MAX (default 4) and
+OPENER_DEPTH (default 32). Its VERSION register reads 0x00010001
+(Anchoveta-OSEM Coincidence Sorter Specification, section 10.1), which the
+register cases of the suite check. Software takes its register map from
+``sw/ao_sorter_regs.h``. The sorter is synthesized and laid out at its
+default parameters. Its opener queue (3,456 bits) stays below the macro
+threshold, so it holds no macro. The suite also runs it at two and eight
+inputs, at MULT_MAX 2 and at OPENER_DEPTH 8 and 64.
+
+3.2 Targets and results
+-----------------------
+
+Every target of the sorter plan is listed below with its measured figure and
+the make target that measured it.
+
+.. table:: Sorter targets
+
+   ===================== ========================= ========================= ==================== =======
+   Target                Required                  Measured                  Make target          State
+   ===================== ========================= ========================= ==================== =======
+   Exactness             every output word, its    every case of the suite,  make test            met
+                         order and every counter   at 2, 4 and 8 inputs
+                         equal to the model's
+   Throughput            at least 0.95 singles a   1.212 discard, 1.212      make                 met
+                         cycle under each policy,  all, 1.210 energy; with   throughput-sorter
+                         four inputs, outputs      the energy window open
+                         always ready, generated   0.970, 0.970 and 0.968
+                         acquisition at 150
+                         million singles a second
+   Throughput in CI      as above, 32,000 singles  passed under each policy  make test            met
+                                                   and with the energy       (sorter_throughput
+                                                   window open               cases)
+   Robustness            5% of single words        outputs equal to the      make test            met
+                         corrupted in every input  clean stream's, every     (sorter_robust)
+                         reject class              counter equal to the
+                                                   number injected
+   Synthesis             timed at 384 MHz          +30 ps, 76,870 cells,     make synth-sorter    met
+                                                   19,143 registers
+   Routing               every net routed, ports   every net routed, every   make pnr-sorter      met
+                         with minimum and maximum  port constrained, 0
+                         delays                    antenna violations
+   Router DRC            no violation              0 after detailed route    make pnr-sorter      met
+   Routed setup, WC      no negative slack at 384  +789.7 ps worst, TNS 0    make pnr-sorter      met
+                         MHz
+   Routed hold, BC       no negative slack         +27.7 ps worst            make pnr-sorter      met
+   Routed equivalence    routed netlist proved     10 of 10 units proved,    make equiv-sorter    met
+                         equal to the RTL          then the routed netlist
+                                                   against the joined one
+   Routed gate level     smoke case from unknown   sorter_smoke passed,      make gls-sorter      met
+                         values, every control     4,200 checks, every
+                         output known after reset  ready, valid and irq
+                                                   known
+   Mutants               30 rows or more, half     30 rows, 15 control, 29   make mutants-all     met
+                         control, every row killed killed, 1 proved
+                         or proved, the waivers    equivalent
+                         counted with the kernel's
+   ===================== ========================= ========================= ==================== =======
+
+The layout takes the sorter's units, each synthesized alone and joined under
+the top's glue, so that the unit proofs and the routed proof cover the
+netlist that is laid out. Its core is 25,566 um\ :sup:`2` at 49.1%
+utilization with 86,045 standard cells. The flat netlist of ``make
+synth-sorter`` is not proved (Known Issues). The layout, equivalence and
+gate-level figures belong to the sorter RTL of the release, apart from the
+port declarations of its top, which moved after the include with no change
+of logic.
+
+The sorter's proofs run at two inputs and small widths, each with its depth,
+as listed below. Every proved property is also a concurrent assertion in a
+bound checker.
+
+.. table:: Sorter proofs
+
+   ============== ========================================== ====================== ==========================
+   Group          Property                                   Tasks                  Engine and depth
+   ============== ========================================== ====================== ==========================
+   Screen         every word is counted in one class only    sorter_input screen    k-induction, depth 6
+   Merge order    the merge emits by {time, input index}     sorter_merge order,    k-induction, depth 4
+                  whatever the arrival cycles, every element nolate
+                  emitted once or counted late, nothing lost
+                  under back-pressure
+   Merge tree     the same at four inputs                    sorter_merge tree      bounded, 9 cycles
+   Groups         every single lies in exactly one group     sorter_window group    k-induction, depth 6
+   Delayed        intervals never overlap, the opener queue  sorter_delayed queue   k-induction, depth 4
+                  is never overwritten, its stall ends
+                  within its bound
+   ============== ========================================== ====================== ==========================
+
+4 Continuous Integration
 ========================
 
 CI runs the command below, which is also the test command of the project.
@@ -269,7 +382,7 @@ within the half hour that CI aims at.
 The estimate of the mutant share comes from its single-job row time, as
 given in Anchoveta-OSEM RTL Mutants, section 4.
 
-4 Runs Outside CI
+5 Runs Outside CI
 =================
 
 The targets below run outside CI. The results and run times of this release
@@ -311,7 +424,7 @@ which made every run several times slower than on an idle machine.
 ``make gls`` and ``make gls-sens`` need the routed netlist of their build and
 stop at once without it, and ``GLS_NETLIST`` names another netlist.
 
-5 Known Issues
+6 Known Issues
 ==============
 
 The Known Issues document lists every open issue, missed target and feature
