@@ -119,28 +119,27 @@ The figures of the verification runs are listed below.
    ===================== ========================= ========================= ==================== =======
    Target                Required                  Measured                  Make target          State
    ===================== ========================= ========================= ==================== =======
-   Lint                  Verilator -Wall and slang passed                    make lint            met
-                         clean on both builds,
-                         each waiver with a reason
-   Elaboration           no latch, combinational   passed                    make elab            met
+   Lint                  Verilator -Wall and slang passed on both kernel     make lint            met
+                         clean on every shipped    builds and the sorter at
+                         build, each waiver with a 2, 4 and 8 inputs
+                         reason
+   Elaboration           no latch, combinational   passed on the three tops  make elab            met
                          loop, undriven or
                          multiply driven net
-   Line coverage         90% after listed          100.0% (1,732 of 1,732)   make coverage        met
-                         exclusions
-   Branch coverage       90% after listed          100.0% (658 of 658)       make coverage        met
-                         exclusions
-   Cover points          every point of the test   132 of 132                make coverage        met
+   Line coverage         90% after listed          100.0% (2,177 of 2,177),  make coverage        met
+                         exclusions                both blocks
+   Branch coverage       90% after listed          99.8% (1,018 of 1,020),   make coverage        met
+                         exclusions                both blocks
+   Cover points          every point of the test   169 of 169, both blocks   make coverage        met
                          plan
-   Mutants               30 one-line faults or     121 rows, 61 control,     make mutants-all     missed
-                         more, half control, every 112 killed, 6 proved      (one run)
-                         survivor killed or        equivalent, 2 waived, 1
-                         proved, at most two       open
-                         waived
-   Proofs                every task passes at the  31 of 31 tasks, the two   make formal          met
-                         formal size, each with    FLOOR tasks timed alone;
-                         its depth                 the three zero-exponent
-                                                   equivalence proofs added
-                                                   since pass, run alone
+   Mutants               30 one-line faults or     151 rows, 76 control,     make mutants-all     missed
+                         more per block, half      141 killed, 7 proved
+                         control, every survivor   equivalent, 2 waived, 1
+                         killed or proved, at most open (M126)
+                         two waived
+   Proofs                every task passes at the  45 of 45 tasks, 32 of the make formal          met
+                         formal size, each with    kernel and 13 of the
+                         its depth                 sorter
    Resets                reset in mid-traffic and  top_resets,               make test            met
                          a transfer on every port  top_reset_midstream and
                          in the first cycle after  top_reset_first pass
@@ -149,10 +148,13 @@ The figures of the verification runs are listed below.
                          further seeds
    ===================== ========================= ========================= ==================== =======
 
-The coverage figures come from the CI run on a fresh clone of the release
-RTL (Anchoveta-OSEM Test Plan, section 6.2). The mutant table
-misses its target by one open survivor (M126), while the CI share of 66 rows
-passes, because the open row is listed.
+The coverage, proof and CI-share figures come from the CI run on a fresh
+clone of the release RTL (Anchoveta-OSEM Test Plan, section 6.2). The two
+branch points left are the only ones missed, one in the delayed window and
+one in the input screen. The mutant table misses its target by one open
+survivor (M126). Its zero exponent is now proved harmless in the ratio unit,
+the sens lane scale and the sens sweep, but not in the LOR setup. The CI
+share of 84 rows passes, because the open row is listed.
 
 The proofs cover the four properties of the requirements, each as listed
 below with its tasks, engine and depth.
@@ -356,31 +358,27 @@ CI runs the command below, which is also the test command of the project.
 
    make lint elab test formal mutants coverage
 
-The targets and their last measured run times are listed below. The whole
-command ran on a fresh clone in 25 min 28 s with other jobs on the machine,
-within the half hour that CI aims at.
+The targets and their run times in the CI run of the release on a fresh
+clone with an empty home folder are listed below. The whole command took
+34 min 28 s, within the 120-minute limit of CI but past the half hour that CI
+aims at, because the sorter added its cases, proofs, mutant rows and
+coverage builds.
 
 .. table:: CI targets
 
    ============= ============================================== ====================================
    Target        Work                                           Run time
    ============= ============================================== ====================================
-   lint          Verilator -Wall and slang on both builds       20 s, measured on a fresh clone
-   elab          elaboration of both builds by synthesis        2 s, measured on a fresh clone
-   test          model tests, unit testbenches, top-level       not measured in one run; the suite
-                 cases and throughput cases of the suite        alone took 24 min 45 s on two jobs
-                                                                under a load of about 50, of which
-                                                                the two throughput cases 239 s and
-                                                                64 s of simulation
-   formal        proof tasks at the formal size                 14 min 41 s for 29 tasks with three
-                                                                jobs, heavily loaded machine
-   mutants       the first two rows of every unit (64 rows)     about 8 min on eight cores
-                                                                (estimate)
-   coverage      the suite with line, branch and cover points   last step of the whole CI run
+   lint, elab    Verilator -Wall and slang on both kernel       about 1.5 min together
+                 builds and the sorter at 2, 4 and 8 inputs,
+                 elaboration of the three tops by synthesis
+   test          model tests, unit testbenches, top-level       model tests 3 min, suite 5.5 min
+                 cases and throughput cases of both blocks      on eight jobs (93 tests)
+   formal        45 proof tasks at the formal sizes             9.5 min
+   mutants       the first two rows of every unit (84 rows)     not timed apart
+   coverage      both blocks' suites with line, branch and      not timed apart
+                 cover points
    ============= ============================================== ====================================
-
-The estimate of the mutant share comes from its single-job row time, as
-given in Anchoveta-OSEM RTL Mutants, section 4.
 
 5 Runs Outside CI
 =================

@@ -1,13 +1,27 @@
 # Anchoveta-OSEM
 
 Anchoveta-OSEM is a time-of-flight PET list-mode OSEM reconstruction kernel in
-Verilog-2005 RTL. Four Joseph ray lanes share sixteen image banks and sixteen
-32-bit accumulator banks through a matching bank arbiter. Every event word is
-screened, projected forward and back in fixed point with integer
+Verilog-2005 RTL, with a coincidence sorter as its first companion block. Each
+block is usable alone and has its own top, file list, specification, register
+header, model, testbench, proofs, mutants and layout. They share only the RAM
+wrapper and the reset synchronizer.
+
+The kernel has four Joseph ray lanes that share sixteen image banks and
+sixteen 32-bit accumulator banks through a matching bank arbiter. Every event
+word is screened, projected forward and back in fixed point with integer
 accumulation, so the image is bit-identical whatever the event order, and a
 sensitivity-normalized update is applied at every subset boundary.
 
-## Block diagram
+The coincidence sorter merges singles from two, four or eight detector streams
+into one time-ordered stream, groups them in a non-paralyzable coincidence
+window, applies a multiple-coincidence policy and writes prompt coincidences,
+with time marks, in the kernel's event word. A delayed window finds the
+delayed coincidences that estimate the randoms and writes them on a second
+stream.
+
+## Block diagrams
+
+The kernel (`ao_recon`, `rtl/recon.f`):
 
 ```
  s_axis_event ──► screen ──► LOR setup ──► control / dispatch
@@ -29,7 +43,22 @@ sensitivity-normalized update is applied at every subset boundary.
  s_axil ──► registers, counters, tables        s_axi ──► host image / accumulator port
 ```
 
+The coincidence sorter (`ao_sorter`, `rtl/sorter.f`):
+
+```
+ s_axis_single_0 ──► input screen ──┐
+ s_axis_single_1 ──► input screen ──┤  merge tree        ┌──► prompt window ──► pair former ──► formatter ──► m_axis_prompt
+ s_axis_single_2 ──► input screen ──┤  {time, input} ────┤     groups, marks    policy, TOF      seq, CRC       (128 bit)
+ s_axis_single_3 ──► input screen ──┘  order, timeouts   │          │ openers
+   (64 bit)          CRC, kind, range,                   │          ▼
+                     order, energy                       └──► delayed window ──► pair former ──► formatter ──► m_axis_delayed
+                                                              opener queue       partners
+ s_axil ──► registers, 48-bit counters, RUN, FLUSH, irq
+```
+
 ## Features
+
+Kernel:
 
 * Two builds from one RTL: the recon build, the full kernel, and the sens
   build, which backprojects LORs weighted by their multiplicative factor and
@@ -37,10 +66,10 @@ sensitivity-normalized update is applied at every subset boundary.
 * 128-bit event stream with CRC-8, sequence-gap checking and seven reject
   classes, each with its own counter.
 * LOR setup from crystal tables for up to 128 rings of 1,024 crystals,
-  dominant-axis choice, Newton reciprocals, conservative FOV and ±3 sigma TOF
-  window clipping.
-* Four lanes, each with forward and backward Joseph steppers, bilinear
-  weights and an interpolated Gaussian TOF table.
+  dominant-axis choice, corrected Q.40 slopes, Q.32 positions, conservative
+  FOV and ±3 sigma TOF window clipping.
+* Four lanes, each with forward and backward Joseph steppers, 24-bit bilinear
+  fractions, rounded weights and an interpolated Gaussian TOF table.
 * Per-lane per-bank queues and iterative request-grant-accept matching on both
   bank sides.
 * Expected count with a programmed floor and a table-seeded Newton
@@ -51,11 +80,29 @@ sensitivity-normalized update is applied at every subset boundary.
   checks and empty-subset pass-through.
 * AXI4-Lite registers and tables, AXI4 image and accumulator access.
 
-This is release 1.0, and the VERSION register reads 0x00010000. The ports,
-registers and numerics are specified in the Interface Specification and the
-units in the Microarchitecture, both in `doc/`, beside the Release 1.0 Notes,
-which list every target with its result. Software takes the register map from
-`sw/ao_osem_regs.h`.
+Coincidence sorter:
+
+* Two, four or eight 64-bit single streams, each screened for CRC, kind,
+  crystal range, time order with resynchronization and energy.
+* Merge tree ordered by {time, input index}, so the output never depends on
+  the cycle in which a word arrives, with per-input timeouts and late drops.
+* Non-paralyzable prompt window with groups of up to MULT_MAX singles and an
+  overflow flag, delayed window on the same merged stream, an opener queue
+  that stalls and never overwrites.
+* Discard, take-every-pair and best-energy policies, geometry checks, TOF bin
+  from the time difference and canonical crystal order.
+* Prompt and delayed streams in the kernel's event word with their own
+  sequence counts and CRC-8, time marks with a 48-bit time.
+* 48-bit saturating counters with a high-word latch, RUN, FLUSH and
+  COUNTER_CLEAR, interrupts.
+
+This is release 1.1. The VERSION register of both kernel builds and of the
+sorter reads 0x00010001. The kernel is specified in the Interface
+Specification and the Microarchitecture, the sorter in the Coincidence Sorter
+Specification and the Coincidence Sorter Microarchitecture, all in `doc/`,
+beside the Release 1.1 Notes, which list every target with its result.
+Software takes the register maps from `sw/ao_osem_regs.h` and
+`sw/ao_sorter_regs.h`.
 
 ## Building and testing
 
@@ -65,40 +112,47 @@ The test command, which CI runs, is:
 make lint elab test formal mutants coverage
 ```
 
-`make lint` runs Verilator and slang on both builds, `make elab` checks that
-synthesis finds no latch, loop, undriven or multiply driven net, and
-`make test` runs the model's own tests, the unit testbenches and the
-top-level cases of `dv/tests/suite.txt` with their accuracy checks, and the
-throughput target on 20,000 events at full size and 3,000 at the pnr size.
-`make formal` runs the SymbiYosys tasks of `dv/formal`, `make mutants` the
-CI share of the mutation table of `dv/mutants` (the first two rows of every
-unit) and `make coverage` the Verilator coverage runs against the test plan.
-Every target takes its Python from a virtual environment in `build/venv`,
-which `make venv` creates with the packages pinned in
-`dv/model/requirements.txt`. Where `python3 -m venv` is missing, Debian's
-`python3-venv` package provides it, and `.ci/run` installs it.
+`make lint` runs Verilator and slang on both kernel builds and on the sorter
+at two, four and eight inputs, and `make elab` checks that synthesis finds no
+latch, loop, undriven or multiply driven net in any of them. `make test` runs
+the model's own tests, the unit testbenches and the top-level cases of both
+blocks in `dv/tests/suite.txt`, with the kernel's accuracy checks, its
+throughput check on 20,000 events at full size and 3,000 at the pnr size, and
+the sorter's throughput cases. `make formal` runs the SymbiYosys tasks of
+`dv/formal`, `make mutants` the CI share of the mutation table of
+`dv/mutants` (the first two rows of every unit) and `make coverage` the
+Verilator coverage runs of both blocks against the test plan. Every target
+takes its Python from a virtual environment in `build/venv`, which `make
+venv` creates with the packages pinned in `dv/model/requirements.txt`. Where
+`python3 -m venv` is missing, Debian's `python3-venv` package provides it,
+and `.ci/run` installs it.
 
-The targets below run outside CI. The run times marked as measured were
-taken on a fresh clone with at most two threads on a shared eight-core
-machine.
+The targets below run outside CI. The run times were measured on a shared
+eight-core machine, most of them while it was loaded well past its cores.
 
 | Target | Work | Run time |
 |---|---|---|
-| `make throughput-pnr` | throughput at the pnr size, 10,000 events | 14.7 min on one build job, measured from a clean build folder |
-| `make throughput` | throughput at full size, 100,000 events | 19.5 min, measured from a clean build folder (simulation 5.3 min) |
-| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 1.9 min and 1.2 min, measured |
-| `make synth` | recon build at full size | 4.3 min and 4.1 GB, measured |
-| `make regress SEEDS=N` | `top_long_random` on N further seeds from 101 | about 1.5 min a seed, measured |
-| `make mutants-all` | every row of the mutation table | 27 min with four jobs on the shared machine, measured |
-| `make pnr`, `make pnr-sens` | recon and sens builds at the pnr size through layout, from their unit netlists joined | 61 min on four threads for the recon build on a loaded machine (RTL before the precision rework); no finished run of the release RTL or the sens build |
-| `make equiv`, `make equiv-sens` | every unit against its RTL, then the routed netlist against the joined netlist | unit proofs 40 min (recon) and 10 min (sens) on two threads on a loaded machine, routed proof 38 s to 4 min |
-| `make gls`, `make gls-sens` | `top_smoke_4lane` and `sens` on the routed netlists from unknown values | 10 min for `make gls` on a loaded machine; no routed sens netlist |
+| `make throughput` | kernel throughput at full size, 100,000 events | 19.5 min from a clean build folder (simulation 5.3 min) |
+| `make throughput-pnr` | kernel throughput at the pnr size, 10,000 events | 14.7 min on one build job from a clean build folder |
+| `make throughput-sorter` | sorter throughput under each policy, 318,000 to 333,000 singles each | 6.0 min from an empty build folder on two build jobs |
+| `make synth` | recon build at full size | about 6 min on a loaded machine, 4 GB |
+| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 2.4 min and 1.7 min |
+| `make synth-sorter` | the whole sorter at its default parameters | 30 s |
+| `make regress SEEDS=N` | `top_long_random` and `sorter_long_random` on N further seeds from 101 | about 1.5 min a seed |
+| `make mutants-all` | every row of the mutation table | 27 min for the kernel rows with four jobs, 56 s for the sorter rows with three |
+| `make pnr`, `make pnr-sens` | kernel builds at the pnr size through layout, from their unit netlists joined | 61 min on four threads for the recon build on a loaded machine (RTL before the precision rework); no finished run of the release RTL or of the sens build |
+| `make pnr-sorter` | the sorter through layout, from its unit netlists joined | 8.2 min on four threads |
+| `make equiv`, `make equiv-sens`, `make equiv-sorter` | every unit against its RTL, then the routed netlist against the joined netlist | kernel units 40 min (recon) and 10 min (sens) on two threads, sorter units 91 s; routed proofs 12 s to 4 min |
+| `make gls`, `make gls-sens`, `make gls-sorter` | `top_smoke_4lane`, `sens` and `sorter_smoke` on the routed netlists from unknown values | 10 min for `make gls`, 2.5 s for `make gls-sorter` |
 
-`make gls` and `make gls-sens` take another netlist by `GLS_NETLIST`, and
-stop at once when no routed netlist exists. `make equiv` proves the netlists
-that the last `make pnr` built.
+The gate-level targets take another netlist by `GLS_NETLIST`, and stop at
+once when no routed netlist exists. The equivalence targets prove the
+netlists that the last layout of their block built.
 
 ## Measured results
+
+The kernel's figures are listed below, each with the make target that
+measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -106,42 +160,61 @@ that the last `make pnr` built.
 | Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.291 cycles an event | `make throughput-pnr` |
 | Throughput at full size, 20,000 events, and at the pnr size, 3,000 events | at most 16 cycles an event | 14.957 and 8.586 cycles an event | `make test` (`top_throughput_full`, `top_throughput_pnr`) |
 | Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 2.1e-5 (`top_corners`), FLOOR by the rule of the specification | `make test` |
+| Forward projection at 100:1 contrast after one update, worst event | 2^-10 relative | 7.9e-6 over 7,695 events, 2.8% and 4.7% clamped by FLOOR | `make test` (`top_contrast`) |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.023% (`top_smoke_4lane`) | `make test` |
 | Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (`top_rejects_robust`) |
-| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | +27 ps slack, 568,793 cells, 109 macros | `make synth-pnr` |
-| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +17 ps slack, 368,634 cells, 82 macros | `make synth-sens-pnr` |
-| Synthesis at full size, layout estimate | 384 MHz | +51 ps slack, 918,520 cells, 9,229 macros | `make synth` |
-| Matching loop at two iterations | 384 MHz | +655 ps slack at the pnr size, +516 ps at full size | `make synth-pnr`, `make synth` |
+| Synthesis at full size, layout estimate | 384 MHz | +41 ps slack, 1,030,369 cells, 143,091 registers, 9,229 macros | `make synth` |
+| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | missed by 16 ps on the stepper's TOF argument accumulation, 637,240 cells, 109 macros | `make synth-pnr` |
+| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +57 ps slack, 418,397 cells, 82 macros | `make synth-sens-pnr` |
 | Routed setup slack at WC, pnr size | no negative slack at 384 MHz | +119.7 ps, TNS 0, recon build on the RTL before the precision rework; the release RTL and the sens build have no finished layout | `make pnr` |
 | Routed hold slack at BC, pnr size | no negative slack | +16.8 ps, same layout | `make pnr` |
 | Router DRC violations, every net routed | none | 0, and 0 antenna violations, same layout | `make pnr` |
 | Routed netlist equal to the RTL | proved | same layout: 35 of 35 units and the routed netlist against the joined netlist proved; release RTL: 36 of 36 recon units and 32 of 32 sens units proved, no routed netlist | `make equiv`, `make equiv-sens` |
 | `top_smoke_4lane` on the routed recon netlist from unknown values | passes | passed, 7,025 checks, same layout | `make gls` |
-| `sens` on the routed sens netlist from unknown values | passes | not run, no sens layout; passed, 5,717 checks on the joined sens netlist of the release RTL | `make gls-sens` |
-| Line and branch coverage of the RTL, after listed exclusions | 90% | 100% and 100% | `make coverage` |
-| Test plan cover points | all | 132 of 132 | `make coverage` |
-| Mutants killed or proved equivalent | every row, at most two waived | 112 killed, 6 equivalent, 2 waived, 1 open of 121 | `make mutants-all` (one run) |
-| Proofs at the formal size | all | 31 of 31 tasks pass; the three zero-exponent equivalence proofs added since pass, run alone | `make formal` |
+| Mutants killed or proved equivalent | every row, at most two waived | 112 killed, 6 equivalent, 2 waived (M60, M72), 1 open (M126) of 121 | `make mutants-all` |
 
-Layout takes the units of the equivalence check, each synthesized alone and
-joined under the glue of the top. The last finished layout, of the recon build
-on the RTL before the precision rework, has a 470 x 470 um die at 59.4%
-utilization with 664,138 standard cells and 109 register-file macros. The
-layouts of the release RTL and of the sens build were stopped before they
-finished. The Release 1.0 Notes give the source of every figure,
-the Synthesis and Timing notes in `syn/` the counts, per-unit paths and
-layout state, and the notes in `dv/formal`, `dv/mutants` and `dv/perf` the
-proofs, the mutation results and the throughput breakdown.
+The coincidence sorter's figures at its default parameters (four inputs,
+MULT_MAX 4, OPENER_DEPTH 32) are listed below.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Singles taken a cycle, default energy window, discard / all / energy | at least 0.95 | 1.212 / 1.212 / 1.210 | `make throughput-sorter` |
+| Singles taken a cycle, energy window open, discard / all / energy | at least 0.95 | 0.970 / 0.970 / 0.968 | `make throughput-sorter` |
+| Outputs and counters against the model | bit for bit | every case of the suite | `make test` |
+| Robustness, 5% of single words in every input reject class | outputs equal to the clean stream's, exact counters | met | `make test` (`sorter_robust`) |
+| Synthesis, layout estimate | 384 MHz | +30 ps slack, 76,870 cells, 19,143 registers, no macro | `make synth-sorter` |
+| Routed setup slack at WC | no negative slack at 384 MHz | +789.7 ps, TNS 0 | `make pnr-sorter` |
+| Routed hold slack at BC | no negative slack | +27.7 ps | `make pnr-sorter` |
+| Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0; 86,045 cells, core 25,566 um2 at 49.1% | `make pnr-sorter` |
+| Routed netlist equal to the RTL | proved | 10 of 10 units, then the routed netlist against the joined netlist | `make equiv-sorter` |
+| `sorter_smoke` on the routed netlist from unknown values | passes | passed, 4,200 checks | `make gls-sorter` |
+| Mutants killed or proved equivalent | every row, no waiver left | 29 killed, 1 equivalent of 30 | `make mutants-all` |
+
+The CI run gives the figures below for both blocks together.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Line and branch coverage of the RTL, after listed exclusions | 90% | 100.0% of 2,177 lines, 99.8% of 1,020 branches | `make coverage` |
+| Test plan cover points | all | 169 of 169 | `make coverage` |
+| Proofs at the formal sizes | all | 45 of 45 tasks, 32 of the kernel and 13 of the sorter | `make formal` |
+| CI command on a fresh clone, empty home folder | aim of 30 min | 34 min 28 s | `.ci/run` |
+
+The Release 1.1 Notes give the source of every figure, the Synthesis and
+Timing notes in `syn/` the counts, paths and layout state of both blocks, and
+the notes in `dv/formal`, `dv/mutants` and `dv/perf` the proofs, the mutation
+results and the throughput breakdown.
 
 ## Known issues
 
 The Known Issues document in `doc/` lists every open issue, missed target
 and unbuilt feature with its reason. The main ones are the layouts of the
-release RTL and of the sens build, which did not finish, the cost of the
-joined netlist that layout takes, the open mutant M126, the per-event
-precision target, which holds where FLOOR
-follows the rule of the specification, and the precision rework of the
-setup and stepper, which has not been synthesized yet.
+kernel's release RTL and of the sens build, which were stopped twice on an
+overloaded machine (the last routed figures are of the recon build before
+the precision rework), the recon build at the pnr size, which misses the
+synthesis layout estimate by 16 ps on the stepper's TOF argument
+accumulation, and the open mutant M126. The sorter meets every target of
+its plan. Its flat synthesis netlist is not proved, because layout takes
+its units joined, which are.
 
 ## Tools
 
