@@ -360,7 +360,7 @@ CI runs the command below, which is also the test command of the project.
 
 The targets and their run times in the CI run of the release on a fresh
 clone with an empty home folder are listed below. The whole command took
-34 min 28 s, within the 120-minute limit of CI but past the half hour that CI
+38 min 7 s and passed, within the 120-minute limit of CI but past the half hour that CI
 aims at, because the sorter added its cases, proofs, mutant rows and
 coverage builds.
 

@@ -498,7 +498,7 @@ have no statement to count. The cover bins hit are given below by group.
 No bin was missed and none is excluded. With the 37 bins of the sorter
 (section 8), the CI run hit 169 of 169.
 
-The whole CI run, of which coverage is the last step, took 34 min 28 s on
+The whole CI run, of which coverage is the last step, took 38 min 7 s on
 the 8-core machine.
 
 7 Not Yet Tested

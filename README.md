@@ -197,7 +197,7 @@ The CI run gives the figures below for both blocks together.
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100.0% of 2,177 lines, 99.8% of 1,020 branches | `make coverage` |
 | Test plan cover points | all | 169 of 169 | `make coverage` |
 | Proofs at the formal sizes | all | 45 of 45 tasks, 32 of the kernel and 13 of the sorter | `make formal` |
-| CI command on a fresh clone, empty home folder | aim of 30 min | 34 min 28 s | `.ci/run` |
+| CI command on a fresh clone, empty home folder | aim of 30 min | 38 min 7 s, passed | `.ci/run` |
 
 The Release 1.1 Notes give the source of every figure, the Synthesis and
 Timing notes in `syn/` the counts, paths and layout state of both blocks, and
