@@ -630,18 +630,18 @@ ratio unit's latency from grant to result.
    ============== =============================================================== ======
    W              LANES + M - 1 + (M - 1)(LANES - 1)(LANES + 2) / 2               2
    STEPS_MAX      largest of NX, NY and NZ                                        4
-   END_F          11 + STEPS_MAX (4 W + 5)                                        63
-   END_B          15 + STEPS_MAX (4 W + 5)                                        67
+   END_F          12 + STEPS_MAX (4 W + 5)                                        64
+   END_B          16 + STEPS_MAX (4 W + 5)                                        68
    RATIO_LATENCY  8 + AO_FNORM_LATENCY + 2 AO_FMUL_LATENCY + AO_RECIP_LATENCY     25
-   COMPLETE_BOUND 4 (END_F + 1) + QUEUE_DEPTH W + RAM_LATENCY + 7 + 4 LANES + 1   579
+   COMPLETE_BOUND 4 (END_F + 1) + QUEUE_DEPTH W + RAM_LATENCY + 7 + 4 LANES + 1   587
                   + RATIO_LATENCY + 1 + 4 (END_B + 1)
    ============== =============================================================== ======
 
-The constants 11 and 15 are the stepper stages (9), and the stepper and
-increment stages (13), plus two, and 7 is the return register and output
+The constants 12 and 16 are the stepper stages (10), and the stepper and
+increment stages (14), plus two, and 7 is the return register and output
 register of the read path plus the five cycles from the last image return to
-the completed forward sum. The bound is 36,395 cycles at the pnr size and
-144,684 cycles at the full size. It is proved at the formal size by the lane
+the completed forward sum. The bound is 36,403 cycles at the pnr size and
+144,692 cycles at the full size. It is proved at the formal size by the lane
 proof (``make formal``) and checked in every simulation.
 
 When CTRL.RUN is cleared and no marker has been taken, the state moves to

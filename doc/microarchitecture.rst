@@ -291,8 +291,10 @@ the arbiter takes every push it is offered.
 Other lane inputs: ``ctl_rec_valid[l]``, ``ctl_rec``, the table write bus
 (TOF table), ``reg_tof_en`` and, in the sens build, ``reg_acc_frac``.
 
-A stepper takes AO_STEP_LATENCY = 9 stages from a step to its corner
-weights, listed below. Each product of the weights is cut into two pieces
+A stepper takes AO_STEP_LATENCY = 10 stages from a step to its corner
+weights, listed below. The TOF argument is accumulated in two halves of 23
+and 22 bits with the carry between them registered, and stage 1 joins them,
+so the step loop holds no add wider than 23 bits. Each product of the weights is cut into two pieces
 of at most 25 x 17 bits, and the sum of the pieces and the rounding half
 take the next stage. The increment adds AO_INC_LATENCY = 4 stages on the
 backward side, and the step buffers hold AO_STEP_LATENCY + 3 and
@@ -304,15 +306,16 @@ cycle.
    ===== ==========================================================
    Stage Work
    ===== ==========================================================
-   1     integer and fraction split, TOF distance and table index
-   2     TOF table read of the entry and the next one
-   3     chord, bilinear complements
-   4     chord times the two halves of the interpolation fraction
-   5     TOF weight with rounding and clamp, bounds, banks, addresses
-   6     pieces of cw x t and fw x t
-   7     T0 and T1, rounded
-   8     pieces of the four corner products
-   9     corner weights, rounded
+   1     TOF argument halves joined, integer and fraction split
+   2     TOF distance and table index
+   3     TOF table read of the entry and the next one
+   4     chord, bilinear complements
+   5     chord times the two halves of the interpolation fraction
+   6     TOF weight with rounding and clamp, bounds, banks, addresses
+   7     pieces of cw x t and fw x t
+   8     T0 and T1, rounded
+   9     pieces of the four corner products
+   10    corner weights, rounded
    ===== ==========================================================
 
 In the sens build ``ao_lane_scale`` forms the scale of each accepted record

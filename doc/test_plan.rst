@@ -300,7 +300,7 @@ sections 1 and 2.
    lane       every accepted record makes one forward and  2 lanes, 4 banks, 4 x 4 x 2 image;
               one backward pass and then frees its slot;   k-induction, depth 8 and 10; the whole
               the idle flag is exact; the slot is free     lane by abc bmc3 for 20 cycles
-              again at most COMPLETE_BOUND cycles (579)
+              again at most COMPLETE_BOUND cycles (587)
               after the accept
    fnorm_zero FLOOR never reads zero out of reset; with    register block; abc pdr, unbounded.
               FLOOR = 0 allowed, a ratio unit whose zero   Ratio unit at 2 lanes; cover, 36 cycles.

@@ -62,6 +62,8 @@ module ao_stepper #(
   // -----------------------------------------------------------------------------
   localparam integer CORNERS = AO_PORTS;
   localparam integer ARG_W = AO_TSTEP_W + AO_PLANE_W + 1;
+  localparam integer ARG_LO_W = (ARG_W + 1) / 2;
+  localparam integer ARG_HI_W = ARG_W - ARG_LO_W;
   localparam integer INT_W = AO_POS_W - AO_POS_FRAC;
   localparam integer CRD_W = INT_W + 1;
   localparam integer FRAC_LSB = AO_POS_FRAC - AO_FRAC_W;
@@ -110,20 +112,26 @@ module ao_stepper #(
   // -----------------------------------------------------------------------------
   // Front: event registers and position adders
   // -----------------------------------------------------------------------------
-  reg                         stp_active;
-  reg        [AO_PLANE_W-1:0] stp_left;
-  reg        [AO_PLANE_W-1:0] stp_plane;
-  reg        [  AO_TAG_W-1:0] stp_tag_q;
-  reg        [           1:0] stp_axis;
-  reg signed [  AO_POS_W-1:0] stp_pos_v;
-  reg signed [  AO_POS_W-1:0] stp_pos_w;
-  reg signed [AO_SLOPE_W-1:0] stp_slope_v;
-  reg signed [AO_SLOPE_W-1:0] stp_slope_w;
-  reg signed [     ARG_W-1:0] stp_arg;
-  reg signed [AO_TSTEP_W-1:0] stp_tstep;
+  reg                           stp_active;
+  reg        [  AO_PLANE_W-1:0] stp_left;
+  reg        [  AO_PLANE_W-1:0] stp_plane;
+  reg        [    AO_TAG_W-1:0] stp_tag_q;
+  reg        [             1:0] stp_axis;
+  reg signed [    AO_POS_W-1:0] stp_pos_v;
+  reg signed [    AO_POS_W-1:0] stp_pos_w;
+  reg signed [  AO_SLOPE_W-1:0] stp_slope_v;
+  reg signed [  AO_SLOPE_W-1:0] stp_slope_w;
+  reg        [    ARG_LO_W-1:0] stp_arg_lo;
+  reg        [    ARG_HI_W-1:0] stp_arg_hi;
+  reg                           stp_arg_carry;
+  reg        [  AO_TSTEP_W-1:0] stp_tstep;
 
-  wire                        stp_last_step = (stp_left == {{(AO_PLANE_W - 1) {1'b0}}, 1'b1});
-  wire                        stp_step = stp_active && stp_go;
+  wire                          stp_last_step = (stp_left == {{(AO_PLANE_W - 1) {1'b0}}, 1'b1});
+  wire                          stp_step = stp_active && stp_go;
+  wire       [    ARG_HI_W-1:0] stp_tstep_hi = {
+    {(ARG_W - AO_TSTEP_W) {stp_tstep[AO_TSTEP_W-1]}}, stp_tstep[AO_TSTEP_W-1:ARG_LO_W]
+  };
+  wire       [      ARG_LO_W:0] stp_arg_lo_sum = {1'b0, stp_arg_lo} + {1'b0, stp_tstep[ARG_LO_W-1:0]};
 
   assign stp_issue = stp_step;
   assign stp_ready = !stp_active || (stp_go && stp_last_step);
@@ -141,6 +149,9 @@ module ao_stepper #(
     end
   end
 
+  // The TOF argument is kept as two halves with the carry between them
+  // registered, so no add of its full width sits in the step loop. The value
+  // is (hi + carry) * 2^ARG_LO_W + lo, joined in stage 1.
   always @(posedge clk) begin
     if (stp_start) begin
       stp_tag_q <= stp_tag;
@@ -151,35 +162,35 @@ module ao_stepper #(
       stp_slope_v <= stp_rec[AO_REC_SLOPEV_LSB+:AO_SLOPE_W];
       stp_slope_w <= stp_rec[AO_REC_SLOPEW_LSB+:AO_SLOPE_W];
       stp_tstep <= stp_rec[AO_REC_TSTEP_LSB+:AO_TSTEP_W];
-      stp_arg <= {
+      stp_arg_lo <= stp_rec[AO_REC_TARG_LSB+:ARG_LO_W];
+      stp_arg_hi <= {
         {(ARG_W - AO_TARG_W) {stp_rec[AO_REC_TARG_LSB+AO_TARG_W-1]}},
-        stp_rec[AO_REC_TARG_LSB+:AO_TARG_W]
+        stp_rec[AO_REC_TARG_LSB+ARG_LO_W+:AO_TARG_W-ARG_LO_W]
       };
+      stp_arg_carry <= 1'b0;
     end else if (stp_step) begin
       stp_plane <= stp_plane + 1'b1;
       stp_pos_v <= stp_pos_v + {{(AO_POS_W - AO_SLOPE_W) {stp_slope_v[AO_SLOPE_W-1]}}, stp_slope_v};
       stp_pos_w <= stp_pos_w + {{(AO_POS_W - AO_SLOPE_W) {stp_slope_w[AO_SLOPE_W-1]}}, stp_slope_w};
-      stp_arg <= stp_arg + {{(ARG_W - AO_TSTEP_W) {stp_tstep[AO_TSTEP_W-1]}}, stp_tstep};
+      stp_arg_lo <= stp_arg_lo_sum[ARG_LO_W-1:0];
+      stp_arg_carry <= stp_arg_lo_sum[ARG_LO_W];
+      stp_arg_hi <= stp_arg_hi + stp_tstep_hi + {{(ARG_HI_W - 1) {1'b0}}, stp_arg_carry};
     end
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 1: split positions, TOF distance
+  // Stage 1: joined TOF argument, split positions
   // -----------------------------------------------------------------------------
-  reg                        valid_s1;
-  reg  [       AO_TAG_W-1:0] tag_s1;
-  reg                        last_s1;
-  reg  [                1:0] axis_s1;
-  reg  [     AO_PLANE_W-1:0] plane_s1;
-  reg  [          INT_W-1:0] iv_s1;
-  reg  [          INT_W-1:0] iw_s1;
-  reg  [      AO_FRAC_W-1:0] fv_s1;
-  reg  [      AO_FRAC_W-1:0] fw_s1;
-  reg                        far_s1;
-  reg  [      TOF_IDX_W-1:0] index_s1;
-  reg  [AO_TOF_INTERP_W-1:0] interp_s1;
-
-  wire [          ARG_W-1:0] arg_abs = stp_arg[ARG_W-1] ? (~stp_arg + 1'b1) : stp_arg;
+  reg                   valid_s1;
+  reg  [  AO_TAG_W-1:0] tag_s1;
+  reg                   last_s1;
+  reg  [           1:0] axis_s1;
+  reg  [AO_PLANE_W-1:0] plane_s1;
+  reg  [     INT_W-1:0] iv_s1;
+  reg  [     INT_W-1:0] iw_s1;
+  reg  [ AO_FRAC_W-1:0] fv_s1;
+  reg  [ AO_FRAC_W-1:0] fw_s1;
+  reg  [     ARG_W-1:0] arg_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,37 +201,34 @@ module ao_stepper #(
   end
 
   always @(posedge clk) begin
-    tag_s1    <= stp_tag_q;
-    last_s1   <= stp_last_step;
-    axis_s1   <= stp_axis;
-    plane_s1  <= stp_plane;
-    iv_s1     <= stp_pos_v[AO_POS_W-1:AO_POS_FRAC];
-    iw_s1     <= stp_pos_w[AO_POS_W-1:AO_POS_FRAC];
-    fv_s1     <= stp_pos_v[FRAC_LSB+:AO_FRAC_W];
-    fw_s1     <= stp_pos_w[FRAC_LSB+:AO_FRAC_W];
-    far_s1    <= |arg_abs[ARG_W-1:TOF_FAR_BIT];
-    index_s1  <= arg_abs[AO_TARG_FRAC+:TOF_IDX_W];
-    interp_s1 <= arg_abs[TOF_G_LSB+:AO_TOF_INTERP_W];
+    tag_s1   <= stp_tag_q;
+    last_s1  <= stp_last_step;
+    axis_s1  <= stp_axis;
+    plane_s1 <= stp_plane;
+    iv_s1    <= stp_pos_v[AO_POS_W-1:AO_POS_FRAC];
+    iw_s1    <= stp_pos_w[AO_POS_W-1:AO_POS_FRAC];
+    fv_s1    <= stp_pos_v[FRAC_LSB+:AO_FRAC_W];
+    fw_s1    <= stp_pos_w[FRAC_LSB+:AO_FRAC_W];
+    arg_s1   <= {stp_arg_hi + {{(ARG_HI_W - 1) {1'b0}}, stp_arg_carry}, stp_arg_lo};
   end
 
-  assign stp_tof_index = index_s1;
+  // -----------------------------------------------------------------------------
+  // Stage 2: TOF distance
+  // -----------------------------------------------------------------------------
+  reg                        valid_s2;
+  reg  [       AO_TAG_W-1:0] tag_s2;
+  reg                        last_s2;
+  reg  [                1:0] axis_s2;
+  reg  [     AO_PLANE_W-1:0] plane_s2;
+  reg  [          INT_W-1:0] iv_s2;
+  reg  [          INT_W-1:0] iw_s2;
+  reg  [      AO_FRAC_W-1:0] fv_s2;
+  reg  [      AO_FRAC_W-1:0] fw_s2;
+  reg                        far_s2;
+  reg  [      TOF_IDX_W-1:0] index_s2;
+  reg  [AO_TOF_INTERP_W-1:0] interp_s2;
 
-  // -----------------------------------------------------------------------------
-  // Stage 2: table read of the entry and the next one
-  // -----------------------------------------------------------------------------
-  reg                       valid_s2;
-  reg [       AO_TAG_W-1:0] tag_s2;
-  reg                       last_s2;
-  reg [                1:0] axis_s2;
-  reg [     AO_PLANE_W-1:0] plane_s2;
-  reg [          INT_W-1:0] iv_s2;
-  reg [          INT_W-1:0] iw_s2;
-  reg [      AO_FRAC_W-1:0] fv_s2;
-  reg [      AO_FRAC_W-1:0] fw_s2;
-  reg                       far_s2;
-  reg [AO_TOF_INTERP_W-1:0] interp_s2;
-  reg [ AO_TOF_VALUE_W-1:0] value_s2;
-  reg [ AO_TOF_VALUE_W-1:0] next_s2;
+  wire [          ARG_W-1:0] arg_abs = arg_s1[ARG_W-1] ? (~arg_s1 + 1'b1) : arg_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,30 +247,29 @@ module ao_stepper #(
     iw_s2     <= iw_s1;
     fv_s2     <= fv_s1;
     fw_s2     <= fw_s1;
-    far_s2    <= far_s1;
-    interp_s2 <= interp_s1;
-    value_s2  <= stp_tof_value;
-    next_s2   <= stp_tof_next;
+    far_s2    <= |arg_abs[ARG_W-1:TOF_FAR_BIT];
+    index_s2  <= arg_abs[AO_TARG_FRAC+:TOF_IDX_W];
+    interp_s2 <= arg_abs[TOF_G_LSB+:AO_TOF_INTERP_W];
   end
 
+  assign stp_tof_index = index_s2;
+
   // -----------------------------------------------------------------------------
-  // Stage 3: chord, complements
+  // Stage 3: table read of the entry and the next one
   // -----------------------------------------------------------------------------
-  reg                              valid_s3;
-  reg        [       AO_TAG_W-1:0] tag_s3;
-  reg                              last_s3;
-  reg        [                1:0] axis_s3;
-  reg        [     AO_PLANE_W-1:0] plane_s3;
-  reg        [          INT_W-1:0] iv_s3;
-  reg        [          INT_W-1:0] iw_s3;
-  reg        [          ONE_W-1:0] fv_s3;
-  reg        [          ONE_W-1:0] fw_s3;
-  reg        [          ONE_W-1:0] cv_s3;
-  reg        [          ONE_W-1:0] cw_s3;
-  reg                              far_s3;
-  reg        [AO_TOF_INTERP_W-1:0] interp_s3;
-  reg        [ AO_TOF_VALUE_W-1:0] value_s3;
-  reg signed [ AO_TOF_CHORD_W-1:0] chord_s3;
+  reg                       valid_s3;
+  reg [       AO_TAG_W-1:0] tag_s3;
+  reg                       last_s3;
+  reg [                1:0] axis_s3;
+  reg [     AO_PLANE_W-1:0] plane_s3;
+  reg [          INT_W-1:0] iv_s3;
+  reg [          INT_W-1:0] iw_s3;
+  reg [      AO_FRAC_W-1:0] fv_s3;
+  reg [      AO_FRAC_W-1:0] fw_s3;
+  reg                       far_s3;
+  reg [AO_TOF_INTERP_W-1:0] interp_s3;
+  reg [ AO_TOF_VALUE_W-1:0] value_s3;
+  reg [ AO_TOF_VALUE_W-1:0] next_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,39 +286,32 @@ module ao_stepper #(
     plane_s3  <= plane_s2;
     iv_s3     <= iv_s2;
     iw_s3     <= iw_s2;
-    fv_s3     <= {1'b0, fv_s2};
-    fw_s3     <= {1'b0, fw_s2};
-    cv_s3     <= FRAC_ONE - {1'b0, fv_s2};
-    cw_s3     <= FRAC_ONE - {1'b0, fw_s2};
+    fv_s3     <= fv_s2;
+    fw_s3     <= fw_s2;
     far_s3    <= far_s2;
     interp_s3 <= interp_s2;
-    value_s3  <= value_s2;
-    chord_s3  <= $signed({1'b0, next_s2}) - $signed({1'b0, value_s2});
+    value_s3  <= stp_tof_value;
+    next_s3   <= stp_tof_next;
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 4: chord products, bilinear factors
+  // Stage 4: chord, complements
   // -----------------------------------------------------------------------------
-  reg valid_s4;
-  reg [AO_TAG_W-1:0] tag_s4;
-  reg last_s4;
-  reg [1:0] axis_s4;
-  reg [AO_PLANE_W-1:0] plane_s4;
-  reg [INT_W-1:0] iv_s4;
-  reg [INT_W-1:0] iw_s4;
-  reg far_s4;
-  reg [AO_TOF_VALUE_W-1:0] value_s4;
-  reg signed [CPROD_W-1:0] chord_lo_s4;
-  reg signed [CPROD_W-1:0] chord_hi_s4;
-  reg [ONE_W-1:0] fv_s4;
-  reg [ONE_W-1:0] fw_s4;
-  reg [ONE_W-1:0] cv_s4;
-  reg [ONE_W-1:0] cw_s4;
-
-  wire signed [CPROD_W-1:0] chord_lo = chord_s3 * $signed(
-      {{(G_HI_W - G_LO_W + 1) {1'b0}}, interp_s3[G_LO_W-1:0]}
-  );
-  wire signed [CPROD_W-1:0] chord_hi = chord_s3 * $signed({1'b0, interp_s3[G_LO_W+:G_HI_W]});
+  reg                              valid_s4;
+  reg        [       AO_TAG_W-1:0] tag_s4;
+  reg                              last_s4;
+  reg        [                1:0] axis_s4;
+  reg        [     AO_PLANE_W-1:0] plane_s4;
+  reg        [          INT_W-1:0] iv_s4;
+  reg        [          INT_W-1:0] iw_s4;
+  reg        [          ONE_W-1:0] fv_s4;
+  reg        [          ONE_W-1:0] fw_s4;
+  reg        [          ONE_W-1:0] cv_s4;
+  reg        [          ONE_W-1:0] cw_s4;
+  reg                              far_s4;
+  reg        [AO_TOF_INTERP_W-1:0] interp_s4;
+  reg        [ AO_TOF_VALUE_W-1:0] value_s4;
+  reg signed [ AO_TOF_CHORD_W-1:0] chord_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,49 +322,98 @@ module ao_stepper #(
   end
 
   always @(posedge clk) begin
-    tag_s4      <= tag_s3;
-    last_s4     <= last_s3;
-    axis_s4     <= axis_s3;
-    plane_s4    <= plane_s3;
-    iv_s4       <= iv_s3;
-    iw_s4       <= iw_s3;
-    far_s4      <= far_s3;
-    value_s4    <= value_s3;
-    chord_lo_s4 <= chord_lo;
-    chord_hi_s4 <= chord_hi;
-    fv_s4       <= fv_s3;
-    fw_s4       <= fw_s3;
-    cv_s4       <= cv_s3;
-    cw_s4       <= cw_s3;
+    tag_s4    <= tag_s3;
+    last_s4   <= last_s3;
+    axis_s4   <= axis_s3;
+    plane_s4  <= plane_s3;
+    iv_s4     <= iv_s3;
+    iw_s4     <= iw_s3;
+    fv_s4     <= {1'b0, fv_s3};
+    fw_s4     <= {1'b0, fw_s3};
+    cv_s4     <= FRAC_ONE - {1'b0, fv_s3};
+    cw_s4     <= FRAC_ONE - {1'b0, fw_s3};
+    far_s4    <= far_s3;
+    interp_s4 <= interp_s3;
+    value_s4  <= value_s3;
+    chord_s4  <= $signed({1'b0, next_s3}) - $signed({1'b0, value_s3});
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 5: TOF weight, bounds and bank addresses
+  // Stage 5: chord products, bilinear factors
   // -----------------------------------------------------------------------------
   reg valid_s5;
   reg [AO_TAG_W-1:0] tag_s5;
   reg last_s5;
-  reg [CORNERS-1:0] in_image_s5;
-  reg [CORNERS*BANK_W-1:0] bank_s5;
-  reg [CORNERS*BANK_AW-1:0] addr_s5;
-  reg [AO_TOFW_W-1:0] tofw_s5;
+  reg [1:0] axis_s5;
+  reg [AO_PLANE_W-1:0] plane_s5;
+  reg [INT_W-1:0] iv_s5;
+  reg [INT_W-1:0] iw_s5;
+  reg far_s5;
+  reg [AO_TOF_VALUE_W-1:0] value_s5;
+  reg signed [CPROD_W-1:0] chord_lo_s5;
+  reg signed [CPROD_W-1:0] chord_hi_s5;
   reg [ONE_W-1:0] fv_s5;
   reg [ONE_W-1:0] fw_s5;
   reg [ONE_W-1:0] cv_s5;
   reg [ONE_W-1:0] cw_s5;
 
+  wire signed [CPROD_W-1:0] chord_lo = chord_s4 * $signed(
+      {{(G_HI_W - G_LO_W + 1) {1'b0}}, interp_s4[G_LO_W-1:0]}
+  );
+  wire signed [CPROD_W-1:0] chord_hi = chord_s4 * $signed({1'b0, interp_s4[G_LO_W+:G_HI_W]});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s5      <= tag_s4;
+    last_s5     <= last_s4;
+    axis_s5     <= axis_s4;
+    plane_s5    <= plane_s4;
+    iv_s5       <= iv_s4;
+    iw_s5       <= iw_s4;
+    far_s5      <= far_s4;
+    value_s5    <= value_s4;
+    chord_lo_s5 <= chord_lo;
+    chord_hi_s5 <= chord_hi;
+    fv_s5       <= fv_s4;
+    fw_s5       <= fw_s4;
+    cv_s5       <= cv_s4;
+    cw_s5       <= cw_s4;
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 6: TOF weight, bounds and bank addresses
+  // -----------------------------------------------------------------------------
+  reg valid_s6;
+  reg [AO_TAG_W-1:0] tag_s6;
+  reg last_s6;
+  reg [CORNERS-1:0] in_image_s6;
+  reg [CORNERS*BANK_W-1:0] bank_s6;
+  reg [CORNERS*BANK_AW-1:0] addr_s6;
+  reg [AO_TOFW_W-1:0] tofw_s6;
+  reg [ONE_W-1:0] fv_s6;
+  reg [ONE_W-1:0] fw_s6;
+  reg [ONE_W-1:0] cv_s6;
+  reg [ONE_W-1:0] cw_s6;
+
   // Value, both chord pieces and the rounding half in one sum
   wire signed [TSUM_W-1:0] tof_total = $signed(
-      {3'b000, value_s4, {AO_TOF_INTERP_W{1'b0}}}
-  ) + {{(TSUM_W - CPROD_W - G_LO_W) {chord_hi_s4[CPROD_W-1]}}, chord_hi_s4, {G_LO_W{1'b0}}} +
-      {{(TSUM_W - CPROD_W) {chord_lo_s4[CPROD_W-1]}}, chord_lo_s4} + TSUM_HALF;
+      {3'b000, value_s5, {AO_TOF_INTERP_W{1'b0}}}
+  ) + {{(TSUM_W - CPROD_W - G_LO_W) {chord_hi_s5[CPROD_W-1]}}, chord_hi_s5, {G_LO_W{1'b0}}} +
+      {{(TSUM_W - CPROD_W) {chord_lo_s5[CPROD_W-1]}}, chord_lo_s5} + TSUM_HALF;
   wire signed [TSUM_W-AO_TOF_INTERP_W-1:0] tof_sum = tof_total[TSUM_W-1:AO_TOF_INTERP_W];
   reg [AO_TOFW_W-1:0] tof_weight;
 
   always @(*) begin
     if (!stp_tof_en) begin
       tof_weight = TOF_ONE;
-    end else if (far_s4 || tof_sum[TSUM_W-AO_TOF_INTERP_W-1]) begin
+    end else if (far_s5 || tof_sum[TSUM_W-AO_TOF_INTERP_W-1]) begin
       tof_weight = {AO_TOFW_W{1'b0}};
     end else if (tof_sum > TSUM_ONE) begin
       tof_weight = TOF_ONE;
@@ -388,7 +437,7 @@ module ao_stepper #(
   integer                       corner;
 
   always @(*) begin
-    case (axis_s4)
+    case (axis_s5)
       AO_AXIS_X: begin
         size_v = SIZE_Y;
         size_w = SIZE_Z;
@@ -403,26 +452,26 @@ module ao_stepper #(
       end
     endcase
     for (corner = 0; corner < CORNERS; corner = corner + 1) begin
-      corner_v = {iv_s4[INT_W-1], iv_s4} + ((corner % 2 == 1) ? 1 : 0);
-      corner_w = {iw_s4[INT_W-1], iw_s4} + ((corner / 2 == 1) ? 1 : 0);
+      corner_v = {iv_s5[INT_W-1], iv_s5} + ((corner % 2 == 1) ? 1 : 0);
+      corner_w = {iw_s5[INT_W-1], iw_s5} + ((corner / 2 == 1) ? 1 : 0);
       in_image[corner] = !corner_v[CRD_W-1] && !corner_w[CRD_W-1] &&
           (corner_v < size_v) && (corner_w < size_w);
 
-      case (axis_s4)
+      case (axis_s5)
         AO_AXIS_X: begin
-          coord_x = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s4};
+          coord_x = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s5};
           coord_y = {{(WORD_W - CRD_W) {1'b0}}, corner_v};
           coord_z = {{(WORD_W - CRD_W) {1'b0}}, corner_w};
         end
         AO_AXIS_Y: begin
           coord_x = {{(WORD_W - CRD_W) {1'b0}}, corner_v};
-          coord_y = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s4};
+          coord_y = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s5};
           coord_z = {{(WORD_W - CRD_W) {1'b0}}, corner_w};
         end
         default: begin
           coord_x = {{(WORD_W - CRD_W) {1'b0}}, corner_v};
           coord_y = {{(WORD_W - CRD_W) {1'b0}}, corner_w};
-          coord_z = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s4};
+          coord_z = {{(WORD_W - AO_PLANE_W) {1'b0}}, plane_s5};
         end
       endcase
 
@@ -435,43 +484,6 @@ module ao_stepper #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s5 <= 1'b0;
-    end else begin
-      valid_s5 <= valid_s4;
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_s5      <= tag_s4;
-    last_s5     <= last_s4;
-    in_image_s5 <= in_image;
-    bank_s5     <= bank;
-    addr_s5     <= addr;
-    tofw_s5     <= tof_weight;
-    fv_s5       <= fv_s4;
-    fw_s5       <= fw_s4;
-    cv_s5       <= cv_s4;
-    cw_s5       <= cw_s4;
-  end
-
-  // -----------------------------------------------------------------------------
-  // Stage 6: pieces of the TOF weight times cw and fw
-  // -----------------------------------------------------------------------------
-  reg                       valid_s6;
-  reg [       AO_TAG_W-1:0] tag_s6;
-  reg                       last_s6;
-  reg [        CORNERS-1:0] in_image_s6;
-  reg [ CORNERS*BANK_W-1:0] bank_s6;
-  reg [CORNERS*BANK_AW-1:0] addr_s6;
-  reg [          ONE_W-1:0] fv_s6;
-  reg [          ONE_W-1:0] cv_s6;
-  reg [         HPLO_W-1:0] near_lo_s6;
-  reg [         HPHI_W-1:0] near_hi_s6;
-  reg [         HPLO_W-1:0] far_lo_s6;
-  reg [         HPHI_W-1:0] far_hi_s6;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       valid_s6 <= 1'b0;
     end else begin
       valid_s6 <= valid_s5;
@@ -481,35 +493,31 @@ module ao_stepper #(
   always @(posedge clk) begin
     tag_s6      <= tag_s5;
     last_s6     <= last_s5;
-    in_image_s6 <= in_image_s5;
-    bank_s6     <= bank_s5;
-    addr_s6     <= addr_s5;
+    in_image_s6 <= in_image;
+    bank_s6     <= bank;
+    addr_s6     <= addr;
+    tofw_s6     <= tof_weight;
     fv_s6       <= fv_s5;
+    fw_s6       <= fw_s5;
     cv_s6       <= cv_s5;
-    near_lo_s6  <= cw_s5 * tofw_s5[0+:T_LO_W];
-    near_hi_s6  <= cw_s5 * tofw_s5[T_LO_W+:T_HI_W];
-    far_lo_s6   <= fw_s5 * tofw_s5[0+:T_LO_W];
-    far_hi_s6   <= fw_s5 * tofw_s5[T_LO_W+:T_HI_W];
+    cw_s6       <= cw_s5;
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 7: rounded halves T0 and T1
+  // Stage 7: pieces of the TOF weight times cw and fw
   // -----------------------------------------------------------------------------
-  reg valid_s7;
-  reg [AO_TAG_W-1:0] tag_s7;
-  reg last_s7;
-  reg [CORNERS-1:0] in_image_s7;
-  reg [CORNERS*BANK_W-1:0] bank_s7;
+  reg                       valid_s7;
+  reg [       AO_TAG_W-1:0] tag_s7;
+  reg                       last_s7;
+  reg [        CORNERS-1:0] in_image_s7;
+  reg [ CORNERS*BANK_W-1:0] bank_s7;
   reg [CORNERS*BANK_AW-1:0] addr_s7;
-  reg [ONE_W-1:0] fv_s7;
-  reg [ONE_W-1:0] cv_s7;
-  reg [AO_HALF_W-1:0] near_s7;
-  reg [AO_HALF_W-1:0] far_s7;
-
-  wire [HSUM_W-1:0] near_sum = {{(HSUM_W - HPLO_W) {1'b0}}, near_lo_s6}
-      + {near_hi_s6, {T_LO_W{1'b0}}} + HSUM_HALF;
-  wire [HSUM_W-1:0] far_sum = {{(HSUM_W - HPLO_W) {1'b0}}, far_lo_s6}
-      + {far_hi_s6, {T_LO_W{1'b0}}} + HSUM_HALF;
+  reg [          ONE_W-1:0] fv_s7;
+  reg [          ONE_W-1:0] cv_s7;
+  reg [         HPLO_W-1:0] near_lo_s7;
+  reg [         HPHI_W-1:0] near_hi_s7;
+  reg [         HPLO_W-1:0] far_lo_s7;
+  reg [         HPHI_W-1:0] far_hi_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -527,25 +535,30 @@ module ao_stepper #(
     addr_s7     <= addr_s6;
     fv_s7       <= fv_s6;
     cv_s7       <= cv_s6;
-    near_s7     <= near_sum[HALF_SHIFT+:AO_HALF_W];
-    far_s7      <= far_sum[HALF_SHIFT+:AO_HALF_W];
+    near_lo_s7  <= cw_s6 * tofw_s6[0+:T_LO_W];
+    near_hi_s7  <= cw_s6 * tofw_s6[T_LO_W+:T_HI_W];
+    far_lo_s7   <= fw_s6 * tofw_s6[0+:T_LO_W];
+    far_hi_s7   <= fw_s6 * tofw_s6[T_LO_W+:T_HI_W];
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 8: pieces of the corner weights
+  // Stage 8: rounded halves T0 and T1
   // -----------------------------------------------------------------------------
-  reg                          valid_s8;
-  reg  [         AO_TAG_W-1:0] tag_s8;
-  reg                          last_s8;
-  reg  [          CORNERS-1:0] in_image_s8;
-  reg  [   CORNERS*BANK_W-1:0] bank_s8;
-  reg  [  CORNERS*BANK_AW-1:0] addr_s8;
-  reg  [   CORNERS*WPLO_W-1:0] prod_lo_s8;
-  reg  [   CORNERS*WPHI_W-1:0] prod_hi_s8;
+  reg valid_s8;
+  reg [AO_TAG_W-1:0] tag_s8;
+  reg last_s8;
+  reg [CORNERS-1:0] in_image_s8;
+  reg [CORNERS*BANK_W-1:0] bank_s8;
+  reg [CORNERS*BANK_AW-1:0] addr_s8;
+  reg [ONE_W-1:0] fv_s8;
+  reg [ONE_W-1:0] cv_s8;
+  reg [AO_HALF_W-1:0] near_s8;
+  reg [AO_HALF_W-1:0] far_s8;
 
-  // Corner k takes cv or fv by bit 0 and T0 or T1 by bit 1.
-  wire [    CORNERS*ONE_W-1:0] corner_frac = {fv_s7, cv_s7, fv_s7, cv_s7};
-  wire [CORNERS*AO_HALF_W-1:0] corner_half = {far_s7, far_s7, near_s7, near_s7};
+  wire [HSUM_W-1:0] near_sum = {{(HSUM_W - HPLO_W) {1'b0}}, near_lo_s7}
+      + {near_hi_s7, {T_LO_W{1'b0}}} + HSUM_HALF;
+  wire [HSUM_W-1:0] far_sum = {{(HSUM_W - HPLO_W) {1'b0}}, far_lo_s7}
+      + {far_hi_s7, {T_LO_W{1'b0}}} + HSUM_HALF;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -561,35 +574,27 @@ module ao_stepper #(
     in_image_s8 <= in_image_s7;
     bank_s8     <= bank_s7;
     addr_s8     <= addr_s7;
-    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
-      prod_lo_s8[corner*WPLO_W+:WPLO_W] <= corner_frac[corner*ONE_W+:ONE_W]
-          * corner_half[corner*AO_HALF_W+:H_LO_W];
-      prod_hi_s8[corner*WPHI_W+:WPHI_W] <= corner_frac[corner*ONE_W+:ONE_W]
-          * corner_half[corner*AO_HALF_W+H_LO_W+:H_HI_W];
-    end
+    fv_s8       <= fv_s7;
+    cv_s8       <= cv_s7;
+    near_s8     <= near_sum[HALF_SHIFT+:AO_HALF_W];
+    far_s8      <= far_sum[HALF_SHIFT+:AO_HALF_W];
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 9: rounded corner weights
+  // Stage 9: pieces of the corner weights
   // -----------------------------------------------------------------------------
-  reg                           valid_s9;
-  reg [           AO_TAG_W-1:0] tag_s9;
-  reg                           last_s9;
-  reg [            CORNERS-1:0] in_image_s9;
-  reg [     CORNERS*BANK_W-1:0] bank_s9;
-  reg [    CORNERS*BANK_AW-1:0] addr_s9;
-  reg [CORNERS*AO_WEIGHT_W-1:0] weight_s9;
+  reg                          valid_s9;
+  reg  [         AO_TAG_W-1:0] tag_s9;
+  reg                          last_s9;
+  reg  [          CORNERS-1:0] in_image_s9;
+  reg  [   CORNERS*BANK_W-1:0] bank_s9;
+  reg  [  CORNERS*BANK_AW-1:0] addr_s9;
+  reg  [   CORNERS*WPLO_W-1:0] prod_lo_s9;
+  reg  [   CORNERS*WPHI_W-1:0] prod_hi_s9;
 
-  reg [             WSUM_W-1:0] weight_sum;
-  reg [CORNERS*AO_WEIGHT_W-1:0] weight;
-
-  always @(*) begin
-    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
-      weight_sum = {{(WSUM_W - WPLO_W) {1'b0}}, prod_lo_s8[corner*WPLO_W+:WPLO_W]}
-          + {prod_hi_s8[corner*WPHI_W+:WPHI_W], {H_LO_W{1'b0}}} + WSUM_HALF;
-      weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] = weight_sum[WEIGHT_SHIFT+:AO_WEIGHT_W];
-    end
-  end
+  // Corner k takes cv or fv by bit 0 and T0 or T1 by bit 1.
+  wire [    CORNERS*ONE_W-1:0] corner_frac = {fv_s8, cv_s8, fv_s8, cv_s8};
+  wire [CORNERS*AO_HALF_W-1:0] corner_half = {far_s8, far_s8, near_s8, near_s8};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -605,7 +610,51 @@ module ao_stepper #(
     in_image_s9 <= in_image_s8;
     bank_s9     <= bank_s8;
     addr_s9     <= addr_s8;
-    weight_s9   <= weight;
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      prod_lo_s9[corner*WPLO_W+:WPLO_W] <= corner_frac[corner*ONE_W+:ONE_W]
+          * corner_half[corner*AO_HALF_W+:H_LO_W];
+      prod_hi_s9[corner*WPHI_W+:WPHI_W] <= corner_frac[corner*ONE_W+:ONE_W]
+          * corner_half[corner*AO_HALF_W+H_LO_W+:H_HI_W];
+    end
+  end
+
+  // -----------------------------------------------------------------------------
+  // Stage 10: rounded corner weights
+  // -----------------------------------------------------------------------------
+  reg                           valid_s10;
+  reg [           AO_TAG_W-1:0] tag_s10;
+  reg                           last_s10;
+  reg [            CORNERS-1:0] in_image_s10;
+  reg [     CORNERS*BANK_W-1:0] bank_s10;
+  reg [    CORNERS*BANK_AW-1:0] addr_s10;
+  reg [CORNERS*AO_WEIGHT_W-1:0] weight_s10;
+
+  reg [             WSUM_W-1:0] weight_sum;
+  reg [CORNERS*AO_WEIGHT_W-1:0] weight;
+
+  always @(*) begin
+    for (corner = 0; corner < CORNERS; corner = corner + 1) begin
+      weight_sum = {{(WSUM_W - WPLO_W) {1'b0}}, prod_lo_s9[corner*WPLO_W+:WPLO_W]}
+          + {prod_hi_s9[corner*WPHI_W+:WPHI_W], {H_LO_W{1'b0}}} + WSUM_HALF;
+      weight[corner*AO_WEIGHT_W+:AO_WEIGHT_W] = weight_sum[WEIGHT_SHIFT+:AO_WEIGHT_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s10 <= 1'b0;
+    end else begin
+      valid_s10 <= valid_s9;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_s10      <= tag_s9;
+    last_s10     <= last_s9;
+    in_image_s10 <= in_image_s9;
+    bank_s10     <= bank_s9;
+    addr_s10     <= addr_s9;
+    weight_s10   <= weight;
   end
 
   // -----------------------------------------------------------------------------
@@ -614,19 +663,19 @@ module ao_stepper #(
   genvar mask_corner;
   generate
     for (mask_corner = 0; mask_corner < CORNERS; mask_corner = mask_corner + 1) begin : g_mask
-      assign stp_out_mask[mask_corner] = in_image_s9[mask_corner] &&
-          (|weight_s9[mask_corner*AO_WEIGHT_W+:AO_WEIGHT_W]);
+      assign stp_out_mask[mask_corner] = in_image_s10[mask_corner] &&
+          (|weight_s10[mask_corner*AO_WEIGHT_W+:AO_WEIGHT_W]);
     end
   endgenerate
 
-  assign stp_out_valid = valid_s9;
-  assign stp_out_tag = tag_s9;
-  assign stp_out_last = last_s9;
-  assign stp_out_bank = bank_s9;
-  assign stp_out_addr = addr_s9;
-  assign stp_out_weight = weight_s9;
+  assign stp_out_valid = valid_s10;
+  assign stp_out_tag = tag_s10;
+  assign stp_out_last = last_s10;
+  assign stp_out_bank = bank_s10;
+  assign stp_out_addr = addr_s10;
+  assign stp_out_weight = weight_s10;
   assign stp_busy = stp_active || valid_s1 || valid_s2 || valid_s3 || valid_s4 || valid_s5 ||
-      valid_s6 || valid_s7 || valid_s8 || valid_s9;
+      valid_s6 || valid_s7 || valid_s8 || valid_s9 || valid_s10;
 
   // Fraction bits below each rounding point are dropped on purpose.
   wire unused_low_bits = &{1'b0, arg_abs[TOF_G_LSB-1:0], tof_total[AO_TOF_INTERP_W-1:0], near_sum,

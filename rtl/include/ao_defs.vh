@@ -111,7 +111,7 @@ localparam integer AO_RECIP_LATENCY    = 12;
 
 // Lane pipelines: stepper issue to corner weights, increment stages after the
 // stepper, and the forward-sum adder behind a read return
-localparam integer AO_STEP_LATENCY     = 9;
+localparam integer AO_STEP_LATENCY     = 10;
 localparam integer AO_INC_LATENCY      = 4;
 localparam integer AO_FSUM_LATENCY     = 5;
 

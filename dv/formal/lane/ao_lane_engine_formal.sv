@@ -32,7 +32,7 @@ module ao_lane_engine_formal #(
   localparam int SERVED_W = 3;
 
   // The stage lists below name every stepper and increment stage.
-  if (REC_W != AO_REC_W || AO_STEP_LATENCY != 9 || AO_INC_LATENCY != 4) begin : g_format_check
+  if (REC_W != AO_REC_W || AO_STEP_LATENCY != 10 || AO_INC_LATENCY != 4) begin : g_format_check
     $error("harness record width or stage lists do not match ao_defs.vh");
   end
 
@@ -241,6 +241,9 @@ module ao_lane_engine_formal #(
 
   // Stepper stages, oldest first
   always_comb begin
+    item_valid[ITEMS-10] = u_stepper.valid_s10;
+    item_tag[ITEMS-10]   = u_stepper.tag_s10;
+    item_last[ITEMS-10]  = u_stepper.last_s10;
     item_valid[ITEMS-9] = u_stepper.valid_s9;
     item_tag[ITEMS-9]   = u_stepper.tag_s9;
     item_last[ITEMS-9]  = u_stepper.last_s9;
