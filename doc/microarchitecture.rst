@@ -292,9 +292,10 @@ Other lane inputs: ``ctl_rec_valid[l]``, ``ctl_rec``, the table write bus
 (TOF table), ``reg_tof_en`` and, in the sens build, ``reg_acc_frac``.
 
 A stepper takes AO_STEP_LATENCY = 10 stages from a step to its corner
-weights, listed below. The TOF argument is accumulated in two halves of 23
-and 22 bits with the carry between them registered, and stage 1 joins them,
-so the step loop holds no add wider than 23 bits. Each product of the weights is cut into two pieces
+weights, listed below. The two positions and the TOF argument are
+accumulated in two halves each, with the carry between the halves
+registered, and stage 1 joins them, so the step loop holds no add wider than
+23 bits. Each product of the weights is cut into two pieces
 of at most 25 x 17 bits, and the sum of the pieces and the rounding half
 take the next stage. The increment adds AO_INC_LATENCY = 4 stages on the
 backward side, and the step buffers hold AO_STEP_LATENCY + 3 and
@@ -306,8 +307,8 @@ cycle.
    ===== ==========================================================
    Stage Work
    ===== ==========================================================
-   1     TOF argument halves joined, integer and fraction split
-   2     TOF distance and table index
+   1     position and TOF argument halves joined
+   2     integer and fraction split, TOF distance and table index
    3     TOF table read of the entry and the next one
    4     chord, bilinear complements
    5     chord times the two halves of the interpolation fraction

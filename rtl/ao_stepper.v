@@ -64,6 +64,8 @@ module ao_stepper #(
   localparam integer ARG_W = AO_TSTEP_W + AO_PLANE_W + 1;
   localparam integer ARG_LO_W = (ARG_W + 1) / 2;
   localparam integer ARG_HI_W = ARG_W - ARG_LO_W;
+  localparam integer POS_LO_W = AO_POS_W / 2;
+  localparam integer POS_HI_W = AO_POS_W - POS_LO_W;
   localparam integer INT_W = AO_POS_W - AO_POS_FRAC;
   localparam integer CRD_W = INT_W + 1;
   localparam integer FRAC_LSB = AO_POS_FRAC - AO_FRAC_W;
@@ -117,8 +119,12 @@ module ao_stepper #(
   reg        [  AO_PLANE_W-1:0] stp_plane;
   reg        [    AO_TAG_W-1:0] stp_tag_q;
   reg        [             1:0] stp_axis;
-  reg signed [    AO_POS_W-1:0] stp_pos_v;
-  reg signed [    AO_POS_W-1:0] stp_pos_w;
+  reg        [    POS_LO_W-1:0] stp_pos_v_lo;
+  reg        [    POS_HI_W-1:0] stp_pos_v_hi;
+  reg                           stp_pos_v_carry;
+  reg        [    POS_LO_W-1:0] stp_pos_w_lo;
+  reg        [    POS_HI_W-1:0] stp_pos_w_hi;
+  reg                           stp_pos_w_carry;
   reg signed [  AO_SLOPE_W-1:0] stp_slope_v;
   reg signed [  AO_SLOPE_W-1:0] stp_slope_w;
   reg        [    ARG_LO_W-1:0] stp_arg_lo;
@@ -132,6 +138,20 @@ module ao_stepper #(
     {(ARG_W - AO_TSTEP_W) {stp_tstep[AO_TSTEP_W-1]}}, stp_tstep[AO_TSTEP_W-1:ARG_LO_W]
   };
   wire       [      ARG_LO_W:0] stp_arg_lo_sum = {1'b0, stp_arg_lo} + {1'b0, stp_tstep[ARG_LO_W-1:0]};
+  wire       [    POS_HI_W-1:0] stp_slope_v_hi = {
+    {(AO_POS_W - AO_SLOPE_W) {stp_slope_v[AO_SLOPE_W-1]}}, stp_slope_v[AO_SLOPE_W-1:POS_LO_W]
+  };
+  wire       [    POS_HI_W-1:0] stp_slope_w_hi = {
+    {(AO_POS_W - AO_SLOPE_W) {stp_slope_w[AO_SLOPE_W-1]}}, stp_slope_w[AO_SLOPE_W-1:POS_LO_W]
+  };
+  wire       [      POS_LO_W:0] stp_pos_v_lo_sum = {1'b0, stp_pos_v_lo} + {1'b0, stp_slope_v[POS_LO_W-1:0]};
+  wire       [      POS_LO_W:0] stp_pos_w_lo_sum = {1'b0, stp_pos_w_lo} + {1'b0, stp_slope_w[POS_LO_W-1:0]};
+  wire       [    AO_POS_W-1:0] stp_pos_v = {
+    stp_pos_v_hi + {{(POS_HI_W - 1) {1'b0}}, stp_pos_v_carry}, stp_pos_v_lo
+  };
+  wire       [    AO_POS_W-1:0] stp_pos_w = {
+    stp_pos_w_hi + {{(POS_HI_W - 1) {1'b0}}, stp_pos_w_carry}, stp_pos_w_lo
+  };
 
   assign stp_issue = stp_step;
   assign stp_ready = !stp_active || (stp_go && stp_last_step);
@@ -149,16 +169,20 @@ module ao_stepper #(
     end
   end
 
-  // The TOF argument is kept as two halves with the carry between them
-  // registered, so no add of its full width sits in the step loop. The value
-  // is (hi + carry) * 2^ARG_LO_W + lo, joined in stage 1.
+  // The positions and the TOF argument are kept as two halves with the carry
+  // between them registered, so no add of their full width sits in the step
+  // loop. A value is (hi + carry) * 2^LO_W + lo, joined in stage 1.
   always @(posedge clk) begin
     if (stp_start) begin
       stp_tag_q <= stp_tag;
       stp_axis <= stp_rec[AO_REC_AXIS_LSB+:2];
       stp_plane <= stp_rec[AO_REC_START_LSB+:AO_PLANE_W];
-      stp_pos_v <= stp_rec[AO_REC_POSV_LSB+:AO_POS_W];
-      stp_pos_w <= stp_rec[AO_REC_POSW_LSB+:AO_POS_W];
+      stp_pos_v_lo <= stp_rec[AO_REC_POSV_LSB+:POS_LO_W];
+      stp_pos_v_hi <= stp_rec[AO_REC_POSV_LSB+POS_LO_W+:POS_HI_W];
+      stp_pos_v_carry <= 1'b0;
+      stp_pos_w_lo <= stp_rec[AO_REC_POSW_LSB+:POS_LO_W];
+      stp_pos_w_hi <= stp_rec[AO_REC_POSW_LSB+POS_LO_W+:POS_HI_W];
+      stp_pos_w_carry <= 1'b0;
       stp_slope_v <= stp_rec[AO_REC_SLOPEV_LSB+:AO_SLOPE_W];
       stp_slope_w <= stp_rec[AO_REC_SLOPEW_LSB+:AO_SLOPE_W];
       stp_tstep <= stp_rec[AO_REC_TSTEP_LSB+:AO_TSTEP_W];
@@ -170,8 +194,12 @@ module ao_stepper #(
       stp_arg_carry <= 1'b0;
     end else if (stp_step) begin
       stp_plane <= stp_plane + 1'b1;
-      stp_pos_v <= stp_pos_v + {{(AO_POS_W - AO_SLOPE_W) {stp_slope_v[AO_SLOPE_W-1]}}, stp_slope_v};
-      stp_pos_w <= stp_pos_w + {{(AO_POS_W - AO_SLOPE_W) {stp_slope_w[AO_SLOPE_W-1]}}, stp_slope_w};
+      stp_pos_v_lo <= stp_pos_v_lo_sum[POS_LO_W-1:0];
+      stp_pos_v_carry <= stp_pos_v_lo_sum[POS_LO_W];
+      stp_pos_v_hi <= stp_pos_v_hi + stp_slope_v_hi + {{(POS_HI_W - 1) {1'b0}}, stp_pos_v_carry};
+      stp_pos_w_lo <= stp_pos_w_lo_sum[POS_LO_W-1:0];
+      stp_pos_w_carry <= stp_pos_w_lo_sum[POS_LO_W];
+      stp_pos_w_hi <= stp_pos_w_hi + stp_slope_w_hi + {{(POS_HI_W - 1) {1'b0}}, stp_pos_w_carry};
       stp_arg_lo <= stp_arg_lo_sum[ARG_LO_W-1:0];
       stp_arg_carry <= stp_arg_lo_sum[ARG_LO_W];
       stp_arg_hi <= stp_arg_hi + stp_tstep_hi + {{(ARG_HI_W - 1) {1'b0}}, stp_arg_carry};
@@ -179,7 +207,7 @@ module ao_stepper #(
   end
 
   // -----------------------------------------------------------------------------
-  // Stage 1: joined TOF argument, split positions
+  // Stage 1: joined positions and TOF argument
   // -----------------------------------------------------------------------------
   reg                   valid_s1;
   reg  [  AO_TAG_W-1:0] tag_s1;
@@ -678,7 +706,8 @@ module ao_stepper #(
       valid_s6 || valid_s7 || valid_s8 || valid_s9 || valid_s10;
 
   // Fraction bits below each rounding point are dropped on purpose.
-  wire unused_low_bits = &{1'b0, arg_abs[TOF_G_LSB-1:0], tof_total[AO_TOF_INTERP_W-1:0], near_sum,
+  wire unused_low_bits = &{1'b0, stp_pos_v[FRAC_LSB-1:0], stp_pos_w[FRAC_LSB-1:0],
+                           arg_abs[TOF_G_LSB-1:0], tof_total[AO_TOF_INTERP_W-1:0], near_sum,
                            far_sum, weight_sum, bank_sum, word};
 
 endmodule

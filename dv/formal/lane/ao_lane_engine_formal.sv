@@ -102,8 +102,8 @@ module ao_lane_engine_formal #(
   logic [       AO_TAG_W-1:0] item_tag     [ITEMS];
   logic [          ITEMS-1:0] item_last;
   logic [                4:0] buffer_count;
-  logic [                3:0] buffer_read;
-  logic [                3:0] buffer_write;
+  logic [                4:0] buffer_read;
+  logic [                4:0] buffer_write;
   logic [                4:0] credits_used;
   logic [                3:0] head_rem;
   logic [AO_PORTS*BANK_W-1:0] head_bank;
@@ -160,8 +160,8 @@ module ao_lane_engine_formal #(
         end
       end
       buffer_count = 5'(u_issue.u_fifo.fifo_count);
-      buffer_read  = 4'(u_issue.u_fifo.fifo_read_ptr);
-      buffer_write = 4'(u_issue.u_fifo.fifo_write_ptr);
+      buffer_read  = 5'(u_issue.u_fifo.fifo_read_ptr);
+      buffer_write = 5'(u_issue.u_fifo.fifo_write_ptr);
       credits_used = 5'(u_issue.iss_used);
       head_rem     = u_issue.iss_head_rem;
       head_bank    = u_issue.iss_head_bank;
@@ -231,8 +231,8 @@ module ao_lane_engine_formal #(
       item_tag[4+DEPTH]   = u_inc.tag_b0;
       item_last[4+DEPTH]  = u_inc.last_b0;
       buffer_count        = 5'(u_inc.u_issue.u_fifo.fifo_count);
-      buffer_read         = 4'(u_inc.u_issue.u_fifo.fifo_read_ptr);
-      buffer_write        = 4'(u_inc.u_issue.u_fifo.fifo_write_ptr);
+      buffer_read         = 5'(u_inc.u_issue.u_fifo.fifo_read_ptr);
+      buffer_write        = 5'(u_inc.u_issue.u_fifo.fifo_write_ptr);
       credits_used        = 5'(u_inc.u_issue.iss_used);
       head_rem            = u_inc.u_issue.iss_head_rem;
       head_bank           = u_inc.u_issue.iss_head_bank;
