@@ -307,8 +307,8 @@ cycle.
    ===== ==========================================================
    Stage Work
    ===== ==========================================================
-   1     position and TOF argument halves joined
-   2     integer and fraction split, TOF distance and table index
+   1     position and TOF argument halves joined, integer and fraction split
+   2     TOF distance and table index
    3     TOF table read of the entry and the next one
    4     chord, bilinear complements
    5     chord times the two halves of the interpolation fraction
