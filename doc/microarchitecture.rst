@@ -304,9 +304,9 @@ cycle.
 
 .. table:: Stepper stages
 
-   ===== ==========================================================
+   ===== ====================================================================
    Stage Work
-   ===== ==========================================================
+   ===== ====================================================================
    1     position and TOF argument halves joined, integer and fraction split
    2     TOF distance and table index
    3     TOF table read of the entry and the next one
@@ -317,7 +317,7 @@ cycle.
    8     T0 and T1, rounded
    9     pieces of the four corner products
    10    corner weights, rounded
-   ===== ==========================================================
+   ===== ====================================================================
 
 In the sens build ``ao_lane_scale`` forms the scale of each accepted record
 in five stages. Three stages take mult x L from piece products in
