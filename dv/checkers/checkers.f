@@ -1,6 +1,7 @@
 +incdir+rtl/include
 dv/checkers/ao_arbiter_checker.sv
 dv/checkers/ao_control_checker.sv
+dv/checkers/ao_fnorm_checker.sv
 dv/checkers/ao_hostmem_checker.sv
 dv/checkers/ao_lane_checker.sv
 dv/checkers/ao_ram_1r1w_checker.sv

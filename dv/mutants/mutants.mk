@@ -24,12 +24,7 @@ MUTANT_WAIVERS := M60 M72
 # -----------------------------------------------------------------------------
 # Open survivors, listed in the known issues: reported, but no failure
 # -----------------------------------------------------------------------------
-# M126: the exponent of a zero normalize result is read without its zero flag
-# by the ratio floor, and FLOOR never reads zero (formal task fnorm_zero floor).
-# The ratio unit, the sens lane scale and the sens sweep datapath are proved
-# to ignore that exponent (formal tasks fnorm_zero ratio, scale and sens). The
-# LOR setup is not covered by a proof.
-MUTANT_OPEN := M126
+MUTANT_OPEN :=
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
