@@ -133,15 +133,15 @@ module ao_regs #(
   input wire [STRB_W-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output reg [1:0] s_axil_bresp;
-  output reg s_axil_bvalid;
+  output wire [1:0] s_axil_bresp;
+  output wire s_axil_bvalid;
   input wire s_axil_bready;
   input wire [ADDR_W-1:0] s_axil_araddr;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
-  output reg [DATA_W-1:0] s_axil_rdata;
-  output reg [1:0] s_axil_rresp;
-  output reg s_axil_rvalid;
+  output wire [DATA_W-1:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+  output wire s_axil_rvalid;
   input wire s_axil_rready;
 
   input wire [STATE_W-1:0] ctl_state;
@@ -231,70 +231,59 @@ module ao_regs #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Write channel
+  // AXI4-Lite front end
   // ---------------------------------------------------------------------------
-  reg reg_ready_en;
-  reg reg_aw_held;
-  reg reg_w_held;
-  reg [ADDR_W-1:2] reg_aw_addr;
-  reg [DATA_W-1:0] reg_w_data;
-  reg [STRB_W-1:0] reg_w_strb;
-
-  wire reg_aw_take;
-  wire reg_w_take;
   wire reg_write_fire;
+  wire [ADDR_W-1:2] reg_aw_addr;
+  wire [DATA_W-1:0] reg_w_data;
+  wire [STRB_W-1:0] reg_w_strb;
+  wire reg_wr_refused;
+  wire unused_read_strobe;
+  wire [ADDR_W-1:2] reg_ar_addr;
+  reg [DATA_W-1:0] reg_rd_value;
+  wire reg_rd_refused;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_ready_en <= 1'b0;
-    end else begin
-      reg_ready_en <= 1'b1;
-    end
-  end
+  ao_axil_slave #(
+      .ADDR_W      (ADDR_W),
+      .DATA_W      (DATA_W),
+      .READ_LATENCY(0)
+  ) u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .write_strobe  (reg_write_fire),
+      .write_word    (reg_aw_addr),
+      .write_data    (reg_w_data),
+      .write_strb    (reg_w_strb),
+      .write_error   (reg_wr_refused),
+      .read_strobe   (unused_read_strobe),
+      .read_word     (reg_ar_addr),
+      .read_data     (reg_rd_value),
+      .read_error    (reg_rd_refused)
+  );
 
-  assign s_axil_awready = reg_ready_en & ~reg_aw_held & ~s_axil_bvalid;
-  assign s_axil_wready = reg_ready_en & ~reg_w_held & ~s_axil_bvalid;
-  assign reg_aw_take = s_axil_awvalid & s_axil_awready;
-  assign reg_w_take = s_axil_wvalid & s_axil_wready;
-  assign reg_write_fire = reg_aw_held & reg_w_held;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_aw_held <= 1'b0;
-      reg_w_held  <= 1'b0;
-    end else begin
-      if (reg_aw_take) begin
-        reg_aw_held <= 1'b1;
-      end else if (reg_write_fire) begin
-        reg_aw_held <= 1'b0;
-      end
-      if (reg_w_take) begin
-        reg_w_held <= 1'b1;
-      end else if (reg_write_fire) begin
-        reg_w_held <= 1'b0;
-      end
-    end
-  end
-
-  // Address bits 1:0 are ignored
-  wire unused_byte_offset;
-  assign unused_byte_offset = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
-
-  always @(posedge clk) begin
-    if (reg_aw_take) begin
-      reg_aw_addr <= s_axil_awaddr[ADDR_W-1:2];
-    end
-    if (reg_w_take) begin
-      reg_w_data <= s_axil_wdata;
-      reg_w_strb <= s_axil_wstrb;
-    end
-  end
-
+  // ---------------------------------------------------------------------------
   // Write decode
+  // ---------------------------------------------------------------------------
   wire [ADDR_W-1:0] reg_wr_word;
   wire [DEC_W-1:0] reg_wr_decode;
   wire reg_wr_idle_only;
-  wire reg_wr_refused;
   wire reg_wr_apply;
   wire reg_wr_table;
 
@@ -314,18 +303,6 @@ module ao_regs #(
       write_hits = apply & (word_addr == register_addr);
     end
   endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= AO_RESP_OKAY;
-    end else if (reg_write_fire) begin
-      s_axil_bvalid <= 1'b1;
-      s_axil_bresp  <= reg_wr_refused ? AO_RESP_SLVERR : AO_RESP_OKAY;
-    end else if (s_axil_bready) begin
-      s_axil_bvalid <= 1'b0;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Configuration registers
@@ -594,41 +571,19 @@ module ao_regs #(
   end
 
   // ---------------------------------------------------------------------------
-  // Read channel
+  // Read decode
   // ---------------------------------------------------------------------------
-  reg reg_ar_held;
-  reg [ADDR_W-1:2] reg_ar_addr;
-  reg [DATA_W-1:0] reg_rd_value;
-
-  wire reg_ar_take;
   wire [ADDR_W-1:0] reg_rd_word;
   wire [DEC_W-1:0] reg_rd_decode;
   wire reg_clearing;
   wire [CNT_INDEX_W-1:0] reg_rd_counter;
   integer read_counter;
 
-  assign s_axil_arready = reg_ready_en & ~reg_ar_held & ~s_axil_rvalid;
-  assign reg_ar_take = s_axil_arvalid & s_axil_arready;
   assign reg_rd_word = {reg_ar_addr, 2'b00};
   assign reg_rd_decode = addr_decode(reg_ar_addr);
+  assign reg_rd_refused = ~reg_rd_decode[DEC_LISTED];
   assign reg_clearing = reg_clear_pending | (ctl_state == AO_ST_CLEAR);
   assign reg_rd_counter = reg_ar_addr[7:2];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_ar_held <= 1'b0;
-    end else if (reg_ar_take) begin
-      reg_ar_held <= 1'b1;
-    end else begin
-      reg_ar_held <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (reg_ar_take) begin
-      reg_ar_addr <= s_axil_araddr[ADDR_W-1:2];
-    end
-  end
 
   always @(*) begin
     reg_rd_value = {DATA_W{1'b0}};
@@ -678,24 +633,6 @@ module ao_regs #(
         end
       end
     endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_axil_rvalid <= 1'b0;
-      s_axil_rresp  <= AO_RESP_OKAY;
-    end else if (reg_ar_held) begin
-      s_axil_rvalid <= 1'b1;
-      s_axil_rresp  <= reg_rd_decode[DEC_LISTED] ? AO_RESP_OKAY : AO_RESP_SLVERR;
-    end else if (s_axil_rready) begin
-      s_axil_rvalid <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (reg_ar_held) begin
-      s_axil_rdata <= reg_rd_value;
-    end
   end
 
 endmodule

@@ -71,8 +71,6 @@ module ao_sorter_regs #(
   localparam integer SLOT_W = 8;
   localparam integer PRODUCT_W = AO_SO_WINDOW_W + 8;
 
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
   localparam [COUNTER_W-1:0] COUNTER_MAX = {COUNTER_W{1'b1}};
   localparam integer MARGIN = OPENER_DEPTH - 2;
   localparam [7:0] DEPTH_MARGIN = MARGIN[7:0];
@@ -120,15 +118,15 @@ module ao_sorter_regs #(
   input wire [STRB_W-1:0] s_axil_wstrb;
   input wire s_axil_wvalid;
   output wire s_axil_wready;
-  output reg [1:0] s_axil_bresp;
-  output reg s_axil_bvalid;
+  output wire [1:0] s_axil_bresp;
+  output wire s_axil_bvalid;
   input wire s_axil_bready;
   input wire [ADDR_W-1:0] s_axil_araddr;
   input wire s_axil_arvalid;
   output wire s_axil_arready;
-  output reg [DATA_W-1:0] s_axil_rdata;
-  output reg [1:0] s_axil_rresp;
-  output reg s_axil_rvalid;
+  output wire [DATA_W-1:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+  output wire s_axil_rvalid;
   input wire s_axil_rready;
 
   output reg cfg_run;
@@ -220,65 +218,56 @@ module ao_sorter_regs #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Write channel
+  // AXI4-Lite front end
   // ---------------------------------------------------------------------------
-  reg rg_ready_en;
-  reg rg_aw_held;
-  reg rg_w_held;
-  reg [WORD_W-1:0] rg_aw_word;
-  reg [DATA_W-1:0] rg_w_data;
-  reg [STRB_W-1:0] rg_w_strb;
+  // The decode answers a read one cycle after its strobe, from the counter
+  // and register selected in stage 1.
+  localparam integer READ_LATENCY = 1;
 
-  wire rg_aw_take;
-  wire rg_w_take;
   wire rg_write_fire;
+  wire [WORD_W-1:0] rg_aw_word;
+  wire [DATA_W-1:0] rg_w_data;
+  wire [STRB_W-1:0] rg_w_strb;
+  wire rg_refused;
+  wire rg_rd_s1;
+  wire [WORD_W-1:0] rg_rd_word_s1;
+  reg [DATA_W-1:0] rg_rd_data_s2;
+  reg rg_rd_error_s2;
 
-  // No port takes a transfer in reset or the release cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rg_ready_en <= 1'b0;
-    end else begin
-      rg_ready_en <= 1'b1;
-    end
-  end
-
-  assign s_axil_awready = rg_ready_en & ~rg_aw_held & ~s_axil_bvalid;
-  assign s_axil_wready = rg_ready_en & ~rg_w_held & ~s_axil_bvalid;
-  assign rg_aw_take = s_axil_awvalid & s_axil_awready;
-  assign rg_w_take = s_axil_wvalid & s_axil_wready;
-  assign rg_write_fire = rg_aw_held & rg_w_held;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rg_aw_held <= 1'b0;
-      rg_w_held  <= 1'b0;
-    end else begin
-      if (rg_aw_take) begin
-        rg_aw_held <= 1'b1;
-      end else if (rg_write_fire) begin
-        rg_aw_held <= 1'b0;
-      end
-      if (rg_w_take) begin
-        rg_w_held <= 1'b1;
-      end else if (rg_write_fire) begin
-        rg_w_held <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rg_aw_take) begin
-      rg_aw_word <= s_axil_awaddr[ADDR_W-1:2];
-    end
-    if (rg_w_take) begin
-      rg_w_data <= s_axil_wdata;
-      rg_w_strb <= s_axil_wstrb;
-    end
-  end
-
-  // Address bits 1:0 are ignored
-  wire unused_byte_offset;
-  assign unused_byte_offset = ^{s_axil_awaddr[1:0], s_axil_araddr[1:0]};
+  ao_axil_slave #(
+      .ADDR_W      (ADDR_W),
+      .DATA_W      (DATA_W),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .write_strobe  (rg_write_fire),
+      .write_word    (rg_aw_word),
+      .write_data    (rg_w_data),
+      .write_strb    (rg_w_strb),
+      .write_error   (rg_refused),
+      .read_strobe   (rg_rd_s1),
+      .read_word     (rg_rd_word_s1),
+      .read_data     (rg_rd_data_s2),
+      .read_error    (rg_rd_error_s2)
+  );
 
   // Byte strobes: a byte with its strobe low keeps its value
   wire [DATA_W-1:0] rg_wr_mask;
@@ -341,7 +330,6 @@ module ao_sorter_regs #(
   wire rg_refuse_clear;
   wire rg_refuse_run;
   wire rg_refuse_config;
-  wire rg_refused;
   wire rg_apply;
 
   assign rg_wr_ctrl = rg_aw_word == W_CTRL;
@@ -364,18 +352,6 @@ module ao_sorter_regs #(
       (rg_wr_ctrl & (rg_refuse_flush | rg_refuse_clear | rg_refuse_run)) |
       (rg_wr_config & rg_refuse_config);
   assign rg_apply = rg_write_fire & ~rg_refused;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_axil_bvalid <= 1'b0;
-      s_axil_bresp  <= RESP_OKAY;
-    end else if (rg_write_fire) begin
-      s_axil_bvalid <= 1'b1;
-      s_axil_bresp  <= rg_refused ? RESP_SLVERR : RESP_OKAY;
-    end else if (s_axil_bready) begin
-      s_axil_bvalid <= 1'b0;
-    end
-  end
 
   // The delay limit is kept ready as a flag. Writes complete at least three
   // cycles apart, so the product and the flag follow a WINDOW or DELAY
@@ -646,51 +622,27 @@ module ao_sorter_regs #(
   assign rg_saturating = |rg_counter_saturating;
 
   // ---------------------------------------------------------------------------
-  // Read channel
+  // Read decode
   // ---------------------------------------------------------------------------
-  // Stage 1 holds the address, stage 2 the selected counter and register,
-  // and the response follows. One read is in flight at a time.
-  reg rg_rd_busy;
-  reg rg_rd_s1;
   reg rg_rd_s2;
-  reg [WORD_W-1:0] rg_rd_word_s1;
   reg [SLOT_W-1:0] rg_rd_slot_s2;
   reg rg_rd_counter_s2;
   reg rg_rd_high_s2;
-  reg rg_rd_listed_s2;
   reg [COUNTER_W-1:0] rg_rd_count_s2;
   reg [DATA_W-1:0] rg_rd_value_s2;
   reg rg_latch_valid;
   reg [SLOT_W-1:0] rg_latch_slot;
   reg [HIGH_W-1:0] rg_latch_high;
 
-  wire rg_ar_take;
   wire [SLOT_W:0] rg_rd_slot_s1;
   wire rg_rd_counter_s1;
   reg [DATA_W-1:0] rg_rd_value_s1;
 
-  assign s_axil_arready = rg_ready_en & ~rg_rd_busy;
-  assign rg_ar_take = s_axil_arvalid & s_axil_arready;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rg_rd_busy <= 1'b0;
-      rg_rd_s1   <= 1'b0;
-      rg_rd_s2   <= 1'b0;
+      rg_rd_s2 <= 1'b0;
     end else begin
-      if (rg_ar_take) begin
-        rg_rd_busy <= 1'b1;
-      end else if (s_axil_rvalid && s_axil_rready) begin
-        rg_rd_busy <= 1'b0;
-      end
-      rg_rd_s1 <= rg_ar_take;
       rg_rd_s2 <= rg_rd_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rg_ar_take) begin
-      rg_rd_word_s1 <= s_axil_araddr[ADDR_W-1:2];
     end
   end
 
@@ -738,7 +690,7 @@ module ao_sorter_regs #(
       rg_rd_slot_s2 <= rg_rd_slot_s1[SLOT_W-1:0];
       rg_rd_counter_s2 <= rg_rd_counter_s1;
       rg_rd_high_s2 <= rg_rd_word_s1[0];
-      rg_rd_listed_s2 <= listed_word(rg_rd_word_s1);
+      rg_rd_error_s2 <= ~listed_word(rg_rd_word_s1);
       rg_rd_count_s2 <= rg_counter_flat[rg_rd_slot_s1[SLOT_W-1:0]*COUNTER_W+:COUNTER_W];
       rg_rd_value_s2 <= rg_rd_value_s1;
     end
@@ -749,28 +701,16 @@ module ao_sorter_regs #(
 
   assign rg_rd_latched = rg_latch_valid & (rg_latch_slot == rg_rd_slot_s2);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s_axil_rvalid <= 1'b0;
-      s_axil_rresp  <= RESP_OKAY;
-      s_axil_rdata  <= {DATA_W{1'b0}};
-    end else if (rg_rd_s2) begin
-      s_axil_rvalid <= 1'b1;
-      s_axil_rresp  <= rg_rd_listed_s2 ? RESP_OKAY : RESP_SLVERR;
-      if (!rg_rd_listed_s2) begin
-        s_axil_rdata <= {DATA_W{1'b0}};
-      end else if (!rg_rd_counter_s2) begin
-        s_axil_rdata <= rg_rd_value_s2;
-      end else if (!rg_rd_high_s2) begin
-        s_axil_rdata <= rg_rd_count_s2[DATA_W-1:0];
-      end else begin
-        s_axil_rdata <= {
-          {(DATA_W - HIGH_W) {1'b0}},
-          rg_rd_latched ? rg_latch_high : rg_rd_count_s2[COUNTER_W-1:DATA_W]
-        };
-      end
-    end else if (s_axil_rready) begin
-      s_axil_rvalid <= 1'b0;
+  always @(*) begin
+    if (!rg_rd_counter_s2) begin
+      rg_rd_data_s2 = rg_rd_value_s2;
+    end else if (!rg_rd_high_s2) begin
+      rg_rd_data_s2 = rg_rd_count_s2[DATA_W-1:0];
+    end else begin
+      rg_rd_data_s2 = {
+        {(DATA_W - HIGH_W) {1'b0}},
+        rg_rd_latched ? rg_latch_high : rg_rd_count_s2[COUNTER_W-1:DATA_W]
+      };
     end
   end
 

@@ -9,5 +9,6 @@ rtl/ao_sorter_window.v
 rtl/ao_sorter_delayed.v
 rtl/ao_sorter_pair.v
 rtl/ao_sorter_format.v
+rtl/ao_axil_slave.v
 rtl/ao_sorter_regs.v
 rtl/ao_sorter.v

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 dv/checkers/ao_arbiter_checker.sv
+dv/checkers/ao_axil_slave_checker.sv
 dv/checkers/ao_control_checker.sv
 dv/checkers/ao_hostmem_checker.sv
 dv/checkers/ao_lane_checker.sv

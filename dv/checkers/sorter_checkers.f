@@ -8,3 +8,4 @@ dv/checkers/ao_sorter_input_checker.sv
 dv/checkers/ao_sorter_merge_node_checker.sv
 dv/checkers/ao_sorter_merge_checker.sv
 dv/checkers/ao_sorter_regs_checker.sv
+dv/checkers/ao_axil_slave_checker.sv

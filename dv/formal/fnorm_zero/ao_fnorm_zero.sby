@@ -13,7 +13,7 @@ cover_floor_zero: smtbmc yices
 floor: abc pdr
 
 [script]
-floor: read_slang -I . --top ao_floor_formal ao_regs.v ao_floor_formal.sv
+floor: read_slang -I . --top ao_floor_formal ao_axil_slave.v ao_regs.v ao_floor_formal.sv
 floor: prep -top ao_floor_formal
 ~floor: read_slang -I . --top ao_ratio -G LANES=2 ao_ratio.v ao_fmul.v ao_recip.v ao_recip_seed_rom.v ao_fnorm.v
 ~floor: hierarchy -top ao_ratio
@@ -46,6 +46,7 @@ rtl/ao_fmul.v
 rtl/ao_recip.v
 rtl/ao_recip_seed_rom.v
 rtl/ao_fnorm.v
+rtl/ao_axil_slave.v
 rtl/ao_regs.v
 rtl/include/ao_defs.vh
 rtl/include/ao_size_formal.vh
