@@ -577,6 +577,10 @@ own ``stall`` commands say otherwise.
    sorter_registers               reset values, configuration fields at all ones and zero,
                                   writes refused while RUN is one and while the block is not
                                   empty, unmapped addresses, read-only writes
+   sorter_strobes                 every byte strobe set on configuration fields of two to four
+                                  bytes, POLICY, STICKY, IRQ_ENABLE and CTRL without their
+                                  byte 0 strobe, event word fields written byte by byte and
+                                  carried by the prompt words
    sorter_reset                   reset with singles in flight and with FLUSH held by the
                                   delayed output, accesses in the first cycle after reset, a
                                   fresh acquisition

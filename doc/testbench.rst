@@ -424,8 +424,9 @@ The commands are listed below.
    =============================== =============================================
    Command                         Action
    =============================== =============================================
-   ``write ADDR DATA RESP``        AXI4-Lite write with every strobe set,
-                                   expect BRESP = RESP
+   ``write ADDR DATA RESP [STRB]`` AXI4-Lite write with byte strobes STRB
+                                   (one hex digit, every strobe set when
+                                   left out), expect BRESP = RESP
    ``read ADDR DATA MASK RESP``    AXI4-Lite read, expect (RDATA & MASK) = DATA
                                    and RRESP = RESP
    ``poll ADDR DATA MASK LIMIT``   read until (RDATA & MASK) = DATA with OKAY,

@@ -233,16 +233,20 @@ class ao_sorter_script;
   task automatic cmd_write();
     logic [127:0] addr;
     logic [127:0] data;
+    logic [127:0] strb;
     logic [  1:0] want;
     logic [  1:0] resp;
     bit           aborted;
 
-    if (!arity(3, 3) || !arg_hex(1, 3, addr) || !arg_hex(2, 8, data) || !arg_resp(3, want)) return;
-    axil.write(16'(addr[11:0]), data[31:0], 4'hf, resp, aborted);
+    strb = 128'hf;
+    if (!arity(3, 4) || !arg_hex(1, 3, addr) || !arg_hex(2, 8, data) || !arg_resp(3, want)) return;
+    if (tokens.size() == 5 && !arg_hex(4, 1, strb)) return;
+    axil.write(16'(addr[11:0]), data[31:0], strb[3:0], resp, aborted);
     sb.check(!aborted && resp === want, $sformatf(
-             "write %03h <- %08h answered %s, expected %s",
+             "write %03h <- %08h strobes %1h answered %s, expected %s",
              addr[11:0],
              data[31:0],
+             strb[3:0],
              aborted ? "nothing (reset)" : resp_name(
                  resp
              ),

@@ -198,6 +198,25 @@ def test_refused_writes():
     assert model.write(0x400, 5) == fd.OKAY
 
 
+def test_byte_strobes():
+    model = Sorter()
+    assert model.write(fd.REG["JUMP_MAX"], 0xFFAABBCC, strobe=0x2) == fd.OKAY
+    assert model.reg["JUMP_MAX"] == 0x10BB00
+    assert model.write(fd.REG["JUMP_MAX"], 0xFFAABBCC, strobe=0x8) == fd.OKAY
+    assert model.reg["JUMP_MAX"] == 0x310BB00
+    assert model.write(fd.REG["POLICY"], 3, strobe=0xE) == fd.OKAY
+    assert model.reg["POLICY"] == 0
+    model.sticky = fd.STICKY_FLUSH_DONE
+    assert model.write(fd.REG["STICKY"], 0xFF, strobe=0x2) == fd.OKAY
+    assert model.sticky == fd.STICKY_FLUSH_DONE
+    assert model.write(fd.REG["DELAY"], 1000) == fd.OKAY
+    assert model.write(fd.REG["CTRL"], fd.CTRL_RUN, strobe=0xE) == fd.OKAY
+    assert not model.run
+    assert model.write(fd.REG["CTRL"], fd.CTRL_RUN) == fd.OKAY
+    assert model.write(fd.REG["CTRL"], fd.CTRL_FLUSH, strobe=0x0) == fd.OKAY
+    assert model.run and not model.flush_pending
+
+
 def test_counter_high_word_latch():
     model = Sorter()
     model.deposit(3, 0x1_FFFF_FFFF)

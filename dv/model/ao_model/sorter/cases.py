@@ -278,14 +278,15 @@ BUILDERS = {
     "energy_delayed": dr.build_energy_delayed,
     "counters": dr.build_counters,
     "registers": dr.build_registers,
+    "strobes": dr.build_strobes,
     "reset": dr.build_reset,
     "resync": dr.build_resync,
     "mark_reseed": dr.build_mark_reseed,
 }
 DIRECTED = {"equal_times", "window_edges", "dead_input", "wrap", "multiples",
             "pair_limits", "flush_open", "delay_limits", "stall_burst",
-            "energy_delayed", "counters", "registers", "reset", "resync",
-            "mark_reseed"}
+            "energy_delayed", "counters", "registers", "strobes", "reset",
+            "resync", "mark_reseed"}
 
 
 def generate(desc, outdir):

@@ -705,6 +705,90 @@ def build_registers(session, desc):
 
 
 # -----------------------------------------------------------------------------
+# Byte strobes: partial writes of multi-byte fields and of write-one bits
+# -----------------------------------------------------------------------------
+STROBE_FIELDS = ("JUMP_MAX", "MULT", "ADD", "TOF_RECIP", "DELAY", "WINDOW",
+                 "TIMEOUT")
+STROBE_SETS = (0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x6, 0x9, 0x5, 0xA, 0x7, 0xE,
+               0x0, 0xF)
+
+
+def build_strobes(session, desc):
+    from .cases import identity
+    identity(session)
+
+    session.comment("every strobe set on fields of two to four bytes")
+    for name in STROBE_FIELDS:
+        for strobe in STROBE_SETS:
+            data = int(session.rng.integers(0, 1 << 32))
+            session.write(name, data, expect=fd.OKAY, strobe=strobe)
+            session.read(name)
+
+    session.comment("POLICY value 3 only where byte 0 is written")
+    session.write("POLICY", 0x00000302, expect=fd.OKAY, strobe=0x2)
+    session.read("POLICY")
+    session.write("POLICY", 0x00000003, expect=fd.OKAY, strobe=0xE)
+    session.read("POLICY")
+    session.write("POLICY", 0xFFFFFF03, expect=fd.SLVERR, strobe=0x1)
+    session.read("POLICY")
+
+    session.comment("STICKY cleared only through byte 0")
+    session.read("STICKY")
+    session.write("STICKY", 0xFFFFFFFF, strobe=0xE)
+    session.read("STICKY")
+    session.write("STICKY", fd.STICKY_CONFIG_ERROR, strobe=0x1)
+    session.read("STICKY")
+
+    session.comment("IRQ_ENABLE kept where its strobe is low")
+    session.write("IRQ_ENABLE", 0xFFFFFFFF, expect=fd.OKAY, strobe=0xE)
+    session.read("IRQ_ENABLE")
+    session.write("IRQ_ENABLE", 0x00000015, expect=fd.OKAY, strobe=0x1)
+    session.read("IRQ_ENABLE")
+    session.write("IRQ_ENABLE", 0x00000000, expect=fd.OKAY, strobe=0x2)
+    session.read("IRQ_ENABLE")
+    session.write("IRQ_ENABLE", 0x00000000, expect=fd.OKAY, strobe=0x1)
+
+    session.comment("CTRL bits written as zero without the byte 0 strobe")
+    session.configure(dict(BASE_REGS))
+    session.write("CTRL", fd.CTRL_RUN, expect=fd.OKAY, strobe=0xE)
+    session.read("CTRL")
+    session.write("CTRL", fd.CTRL_FLUSH, expect=fd.OKAY, strobe=0x0)
+    session.read("CTRL")
+    session.read("STATUS")
+    session.write("CTRL", fd.CTRL_COUNTER_CLEAR, expect=fd.OKAY, strobe=0x2)
+    session.write("CTRL", fd.CTRL_RUN, expect=fd.OKAY)
+    session.write("CTRL", 0, expect=fd.OKAY, strobe=0xE)
+    session.read("CTRL")
+    session.write("CTRL", fd.CTRL_FLUSH | fd.CTRL_COUNTER_CLEAR, expect=fd.OKAY,
+                  strobe=0x6)
+    session.read("CTRL")
+    session.write("CTRL", 0xFFFFFF00, expect=fd.OKAY, strobe=0xF)
+    session.read("CTRL")
+    session.read("STICKY")
+
+    session.comment("event word fields assembled byte by byte")
+    session.write("MULT", 0x00000056, expect=fd.OKAY, strobe=0x1)
+    session.write("MULT", 0x00003400, expect=fd.OKAY, strobe=0x2)
+    session.write("MULT", 0xFF120000, expect=fd.OKAY, strobe=0x4)
+    session.write("ADD", 0x00EF0000, expect=fd.OKAY, strobe=0x4)
+    session.write("ADD", 0x0000CDAB, expect=fd.OKAY, strobe=0x3)
+    session.write("GATE", 0x00000A05, expect=fd.OKAY, strobe=0x1)
+    session.write("TOF_RECIP", 0x00020000, expect=fd.OKAY, strobe=0x4)
+    session.write("TOF_RECIP", 0x12340000, expect=fd.OKAY, strobe=0x3)
+    for name in ("MULT", "ADD", "GATE", "TOF_RECIP"):
+        session.read(name)
+    s = Streams(session.inputs)
+    s.single(0, 1000, *crystal(0, 1))
+    s.single(2, 1040, *crystal(2, 1))
+    s.single(1, 3000, *crystal(1, 2))
+    s.single(3, 3090, *crystal(3, 2))
+    s.close(9000)
+    session.acquisition([s.take()])
+    expect_counter(session, "PROMPTS", 2)
+    return session
+
+
+# -----------------------------------------------------------------------------
 # Reset in mid-stream
 # -----------------------------------------------------------------------------
 def build_reset(session, desc):

@@ -168,20 +168,30 @@ class Sorter:
         self.sticky |= fd.STICKY_CONFIG_ERROR
         return fd.SLVERR
 
-    def write(self, addr, data):
+    @staticmethod
+    def strobe_mask(strobe):
+        """Bit mask of the bytes whose strobe is set."""
+        return sum(0xFF << (8 * byte) for byte in range(4) if strobe >> byte & 1)
+
+    def write(self, addr, data, strobe=0xF):
+        """A byte whose strobe is low keeps its value, and its write-one bits
+        are written as zero."""
         addr &= 0xFFC
-        data &= 0xFFFFFFFF
+        mask = self.strobe_mask(strobe)
+        data &= mask
         if addr == fd.REG["CTRL"]:
+            if not mask & 0xFF:
+                data = int(self.run)
             return self._write_ctrl(data)
         if addr == fd.REG["STICKY"]:
             self.sticky &= ~data & 0x1F
             return fd.OKAY
         if addr == fd.REG["IRQ_ENABLE"]:
-            self.irq_enable = data & 0x1F
+            self.irq_enable = (self.irq_enable & ~mask | data) & 0x1F
             return fd.OKAY
         if addr in fd.CONFIG_BY_OFFSET:
             name = fd.CONFIG_BY_OFFSET[addr]
-            value = data & ((1 << fd.CONFIG[name][1]) - 1)
+            value = (self.reg[name] & ~mask | data) & ((1 << fd.CONFIG[name][1]) - 1)
             if self.run or self.flush_pending or not self.empty():
                 return self.refuse()
             if name == "POLICY" and value == 3:

@@ -56,15 +56,16 @@ class Session:
     def address(reg):
         return fd.REG[reg] if isinstance(reg, str) else reg
 
-    def write(self, reg, data, expect=None):
+    def write(self, reg, data, expect=None, strobe=0xF):
         addr = self.address(reg)
-        resp = self.model.write(addr, data)
+        resp = self.model.write(addr, data, strobe)
         if expect is not None and resp != expect:
-            raise CaseError("write %03x %08x answers %d, the case wants %d"
-                            % (addr, data, resp, expect))
-        self.emit("write", "%03x" % addr, "%08x" % (data & 0xFFFFFFFF), resp)
+            raise CaseError("write %03x %08x strobes %x answers %d, the case wants %d"
+                            % (addr, data, strobe, resp, expect))
+        self.emit("write", "%03x" % addr, "%08x" % (data & 0xFFFFFFFF), resp,
+                  *([] if strobe == 0xF else ["%x" % strobe]))
         if addr == fd.REG["CTRL"] and data & fd.CTRL_COUNTER_CLEAR \
-                and resp == fd.OKAY:
+                and strobe & 1 and resp == fd.OKAY:
             self.fed_words = [0] * self.inputs
             self.deposited = False
         return resp
