@@ -52,6 +52,7 @@ those of the interface specification, section 6.
    ao_sweep_sens      sws\_          sens output of one voxel
    ao_hostmem         hm\_           AXI4 image and accumulator access
    ao_regs            reg\_          AXI4-Lite registers, counters, table writes
+   ao_axil_slave      axl\_          AXI4-Lite handshakes and responses
    ao_recip           rcp\_          table-seeded Newton reciprocal
    ao_fnorm           fn\_           float normalization
    ao_fmul            fm\_           float multiply
@@ -425,6 +426,36 @@ the RAM wrapper in the sens build.
 configuration register (``reg_*``), the commands (``reg_run``,
 ``reg_clear_pending``, ``reg_flush_pending``, ``reg_cnt_clear``,
 ``reg_resync``), the table write bus and ``irq``.
+
+The AXI4-Lite handshakes are placed in ``ao_axil_slave``, which the sorter
+shares. It takes one write and one read at a time and holds every ready low
+in reset and in the release cycle. AW and W are held apart until both have
+arrived, and the write strobe is then high for one cycle with the registered
+word address, data and byte strobes. The decode returns its error flag in
+that cycle, and B follows on the next edge. A read strobe is high in the
+cycle after the AR transfer, with the registered word address. The decode
+data and error flag are sampled READ_LATENCY cycles later and R follows on
+the next edge, with zero data when the flag is set. ``ao_regs`` decodes
+reads without a stage (READ_LATENCY 0), so R follows AR by two cycles. The
+decode side of the front end is listed below.
+
+.. table:: AXI4-Lite front end decode ports
+
+   ============== ===== ============ ==============================================
+   Port           Dir   Width        Description
+   ============== ===== ============ ==============================================
+   write_strobe   out   1            AW and W both held, one cycle
+   write_word     out   ADDR_W - 2   word address of the write
+   write_data     out   DATA_W       write data
+   write_strb     out   DATA_W / 8   byte strobes of the write
+   write_error    in    1            answer SLVERR, sampled with write_strobe
+   read_strobe    out   1            cycle after the AR transfer
+   read_word      out   ADDR_W - 2   word address of the read, held until the
+                                     next AR transfer
+   read_data      in    DATA_W       sampled READ_LATENCY cycles after
+                                     read_strobe
+   read_error     in    1            answer SLVERR, sampled with read_data
+   ============== ===== ============ ==============================================
 
 5 Shared arithmetic
 ===================

@@ -27,6 +27,7 @@ the kernel and uses nothing else of it.
    ao_sorter_pair         policy, geometry, TOF bin, crystal order          one pair a cycle
    ao_sorter_format       event and mark words, sequence count, CRC         one word a cycle
    ao_sorter_regs         AXI4-Lite registers, counters, run and flush      one access at a time
+   ao_axil_slave          AXI4-Lite handshakes and responses                one access at a time
    ====================== ================================================= ===================
 
 2 Input Screen
@@ -172,9 +173,11 @@ until FLUSH clears.
 4.1 Register port
 -----------------
 
-The AXI4-Lite port takes one write and one read at a time. The write address
-and data are held apart until both have arrived, the write takes effect on
-the next edge, and the response follows it. awready and wready stay low until
+The AXI4-Lite port is the kernel's front end ``ao_axil_slave`` (Anchoveta-OSEM
+Microarchitecture, section 4.8) at READ_LATENCY 1, with the register decode
+of ``ao_sorter_regs`` behind it. It takes one write and one read at a time.
+The write address and data are held apart until both have arrived, the write
+takes effect on the next edge, and the response follows it. awready and wready stay low until
 the response has been taken, so two writes take effect at least three cycles
 apart. A read goes through three stages: the address is held, then the
 register value and the counter selected by the address are registered, and
