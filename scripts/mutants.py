@@ -46,6 +46,7 @@ UNIT_TESTS = {
     "ao_rmw": "unit_rmw_*,top_saturate",
     "ao_screen": "top_rejects",
     "ao_regs": "top_markers,top_rejects",
+    "ao_axil_slave": "unit_regs_control_*,top_markers",
     "ao_control": "top_markers,top_framing",
     "ao_hostmem": "top_markers,top_smoke_4lane",
     "ao_setup": "top_corners,top_steep,top_smoke_4lane",
