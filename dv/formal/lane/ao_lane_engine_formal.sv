@@ -101,7 +101,7 @@ module ao_lane_engine_formal #(
   logic [          ITEMS-1:0] item_valid;
   logic [       AO_TAG_W-1:0] item_tag     [ITEMS];
   logic [          ITEMS-1:0] item_last;
-  logic [                4:0] buffer_count;
+  logic [                5:0] buffer_count;
   logic [                4:0] buffer_read;
   logic [                4:0] buffer_write;
   logic [                4:0] credits_used;
@@ -149,7 +149,7 @@ module ao_lane_engine_formal #(
       item_last[0]  = u_issue.iss_head_last;
       for (int e = 0; e < DEPTH; e++) begin
         automatic int slot = (int'(u_issue.u_fifo.fifo_read_ptr) + e) % DEPTH;
-        item_valid[1+e] = 5'(e) < 5'(u_issue.u_fifo.fifo_count);
+        item_valid[1+e] = 6'(e) < 6'(u_issue.u_fifo.fifo_count);
         item_tag[1+e]   = '0;
         item_last[1+e]  = 1'b0;
         for (int k = 0; k < DEPTH; k++) begin
@@ -159,7 +159,7 @@ module ao_lane_engine_formal #(
           end
         end
       end
-      buffer_count = 5'(u_issue.u_fifo.fifo_count);
+      buffer_count = 6'(u_issue.u_fifo.fifo_count);
       buffer_read  = 5'(u_issue.u_fifo.fifo_read_ptr);
       buffer_write = 5'(u_issue.u_fifo.fifo_write_ptr);
       credits_used = 5'(u_issue.iss_used);
@@ -208,7 +208,7 @@ module ao_lane_engine_formal #(
       item_last[0]  = u_inc.u_issue.iss_head_last;
       for (int e = 0; e < DEPTH; e++) begin
         automatic int slot = (int'(u_inc.u_issue.u_fifo.fifo_read_ptr) + e) % DEPTH;
-        item_valid[1+e] = 5'(e) < 5'(u_inc.u_issue.u_fifo.fifo_count);
+        item_valid[1+e] = 6'(e) < 6'(u_inc.u_issue.u_fifo.fifo_count);
         item_tag[1+e]   = '0;
         item_last[1+e]  = 1'b0;
         for (int k = 0; k < DEPTH; k++) begin
@@ -230,7 +230,7 @@ module ao_lane_engine_formal #(
       item_valid[4+DEPTH] = u_inc.valid_b0;
       item_tag[4+DEPTH]   = u_inc.tag_b0;
       item_last[4+DEPTH]  = u_inc.last_b0;
-      buffer_count        = 5'(u_inc.u_issue.u_fifo.fifo_count);
+      buffer_count        = 6'(u_inc.u_issue.u_fifo.fifo_count);
       buffer_read         = 5'(u_inc.u_issue.u_fifo.fifo_read_ptr);
       buffer_write        = 5'(u_inc.u_issue.u_fifo.fifo_write_ptr);
       credits_used        = 5'(u_inc.u_issue.iss_used);
@@ -357,13 +357,13 @@ module ao_lane_engine_formal #(
       assert (order_records == served_count);
       assert (served_count <= SERVED_W'(AO_SLOTS));
       assert (!u_stepper.stp_active || u_stepper.stp_left != '0);
-      assert (buffer_count <= 5'(DEPTH));
+      assert (buffer_count <= 6'(DEPTH));
       assert (int'(buffer_read) < DEPTH && int'(buffer_write) < DEPTH);
       assert ((int'(buffer_read) + int'(buffer_count)) % DEPTH == int'(buffer_write));
       assert (credits_used == pipe_steps + buffer_count);
       assert (credits_used <= 5'(DEPTH));
       for (int e = 1; e <= DEPTH; e++) begin
-        assert (item_valid[e] == (5'(e - 1) < buffer_count));
+        assert (item_valid[e] == (6'(e - 1) < buffer_count));
       end
     end
   end
