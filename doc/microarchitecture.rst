@@ -23,6 +23,7 @@ those of the interface specification, section 6.
    ao_recon           (top)          recon build top, bank RAMs and port muxes
    ao_sens            (top)          sens build top
    ao_screen          scr\_          CRC, sequence, reject classes, markers
+   ao_crc8            crc\_          CRC-8 leaf, one XOR tree a bit, any data width
    ao_setup           set\_          intake, carried fields and output FIFO of the setup
    ao_setup_endpoint  ept\_          crystal tables and endpoint lookup
    ao_setup_axis      dir\_          direction, dominant axis, normalization

@@ -403,8 +403,9 @@ compare with the group count, and the FIFO credit compare.
 The formatter (``ao_sorter_format``, prefix ``fmt_``) builds the word from the
 pair item, the MULT, ADD and GATE registers and the stream's sequence count,
 computes the CRC-8 over bits 127:8 with one XOR tree per CRC bit (the matrix
-is built at elaboration from the serial register, as in the kernel's event
-screen), and loads the output register in the same cycle. The sequence count
+is built at elaboration from the serial register in the shared leaf
+``ao_crc8``, which the kernel's event screen and the input screens also
+use), and loads the output register in the same cycle. The sequence count
 advances with every word loaded, and ``fmt_word`` or ``fmt_mark`` pulses as
 the word is transferred. END is taken only when the output register is empty,
 so ``fmt_end`` marks a stream that has drained.

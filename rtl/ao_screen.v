@@ -49,7 +49,6 @@ module ao_screen #(
   localparam integer SEQ_W = AO_EV_SEQ_MSB - AO_EV_SEQ_LSB + 1;
   localparam integer CRC_W = AO_EV_CRC_MSB - AO_EV_CRC_LSB + 1;
   localparam integer CRC_DATA_W = AO_EVENT_W - CRC_W;
-  localparam integer CRC_COL_W = CRC_DATA_W + 1;
   localparam integer KIND_W = AO_EV_KIND_MSB - AO_EV_KIND_LSB + 1;
   localparam integer CODE_W = AO_MK_CODE_MSB - AO_MK_CODE_LSB + 1;
   localparam integer TOF_W = AO_EV_TOF_MSB - AO_EV_TOF_LSB + 1;
@@ -107,43 +106,6 @@ module ao_screen #(
   output reg [CNT_BUS_W-1:0] scr_cnt_add;
   output wire scr_seeded;
   output wire scr_busy;
-
-  // ---------------------------------------------------------------------------
-  // CRC-8 matrix
-  // ---------------------------------------------------------------------------
-  // Column k holds the data bits that feed CRC bit k, with the share of the
-  // initial value in its top bit. It is built from the serial register at
-  // elaboration, so each CRC bit is one XOR tree.
-  function [8*CRC_COL_W-1:0] crc_matrix;
-    input [CRC_W-1:0] poly;
-    input [CRC_W-1:0] init;
-    reg [8*CRC_COL_W-1:0] state;
-    reg [CRC_COL_W-1:0] feedback;
-    reg [CRC_COL_W-1:0] shifted;
-    integer data_bit;
-    integer k;
-    begin
-      state = {8 * CRC_COL_W{1'b0}};
-      for (k = 0; k < CRC_W; k = k + 1) begin
-        state[k*CRC_COL_W+CRC_DATA_W] = init[k];
-      end
-      for (data_bit = CRC_DATA_W - 1; data_bit >= 0; data_bit = data_bit - 1) begin
-        feedback = state[(CRC_W-1)*CRC_COL_W+:CRC_COL_W];
-        feedback[data_bit] = ~feedback[data_bit];
-        for (k = CRC_W - 1; k >= 0; k = k - 1) begin
-          if (k == 0) begin
-            shifted = {CRC_COL_W{1'b0}};
-          end else begin
-            shifted = state[(k-1)*CRC_COL_W+:CRC_COL_W];
-          end
-          state[k*CRC_COL_W+:CRC_COL_W] = poly[k] ? (shifted ^ feedback) : shifted;
-        end
-      end
-      crc_matrix = state;
-    end
-  endfunction
-
-  localparam [8*CRC_COL_W-1:0] CRC_MATRIX = crc_matrix(AO_CRC_POLY, AO_CRC_INIT);
 
   // ---------------------------------------------------------------------------
   // Stream handshake and barrier
@@ -215,14 +177,14 @@ module ao_screen #(
 
   assign scr_crc_data_s1 = scr_word_s1[AO_EVENT_W-1:CRC_W];
 
-  genvar crc_bit;
-  generate
-    for (crc_bit = 0; crc_bit < CRC_W; crc_bit = crc_bit + 1) begin : g_crc
-      assign scr_crc_calc_s1[crc_bit] =
-          (^(scr_crc_data_s1 & CRC_MATRIX[crc_bit*CRC_COL_W+:CRC_DATA_W])) ^
-          CRC_MATRIX[crc_bit*CRC_COL_W+CRC_DATA_W];
-    end
-  endgenerate
+  ao_crc8 #(
+      .DATA_W(CRC_DATA_W),
+      .POLY  (AO_CRC_POLY),
+      .INIT  (AO_CRC_INIT)
+  ) u_crc (
+      .crc_data (scr_crc_data_s1),
+      .crc_value(scr_crc_calc_s1)
+  );
 
   assign scr_crc_ok_s1 = scr_crc_calc_s1 == scr_word_s1[AO_EV_CRC_MSB:AO_EV_CRC_LSB];
 

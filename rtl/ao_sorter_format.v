@@ -31,7 +31,6 @@ module ao_sorter_format (
   localparam integer WORD_W = AO_SO_EVENT_W;
   localparam integer CRC_W = AO_SO_CRC_W;
   localparam integer CRC_DATA_W = WORD_W - CRC_W;
-  localparam integer CRC_COL_W = CRC_DATA_W + 1;
   localparam integer SEQ_W = AO_OW_SEQ_MSB - AO_OW_SEQ_LSB + 1;
   localparam integer T48_W = AO_SO_TIME48_W;
 
@@ -57,42 +56,6 @@ module ao_sorter_format (
   output wire fmt_mark;
   output wire fmt_end;
   output wire fmt_idle;
-
-  // ---------------------------------------------------------------------------
-  // CRC-8 matrix
-  // ---------------------------------------------------------------------------
-  // Column k holds the data bits that feed CRC bit k, with the share of the
-  // initial value in its top bit, as the kernel's event screen builds it.
-  function [8*CRC_COL_W-1:0] crc_matrix;
-    input [CRC_W-1:0] poly;
-    input [CRC_W-1:0] init;
-    reg [8*CRC_COL_W-1:0] state;
-    reg [CRC_COL_W-1:0] feedback;
-    reg [CRC_COL_W-1:0] shifted;
-    integer data_bit;
-    integer k;
-    begin
-      state = {8 * CRC_COL_W{1'b0}};
-      for (k = 0; k < CRC_W; k = k + 1) begin
-        state[k*CRC_COL_W+CRC_DATA_W] = init[k];
-      end
-      for (data_bit = CRC_DATA_W - 1; data_bit >= 0; data_bit = data_bit - 1) begin
-        feedback = state[(CRC_W-1)*CRC_COL_W+:CRC_COL_W];
-        feedback[data_bit] = ~feedback[data_bit];
-        for (k = CRC_W - 1; k >= 0; k = k - 1) begin
-          if (k == 0) begin
-            shifted = {CRC_COL_W{1'b0}};
-          end else begin
-            shifted = state[(k-1)*CRC_COL_W+:CRC_COL_W];
-          end
-          state[k*CRC_COL_W+:CRC_COL_W] = poly[k] ? (shifted ^ feedback) : shifted;
-        end
-      end
-      crc_matrix = state;
-    end
-  endfunction
-
-  localparam [8*CRC_COL_W-1:0] CRC_MATRIX = crc_matrix(AO_SO_CRC_POLY, AO_SO_CRC_INIT);
 
   // ---------------------------------------------------------------------------
   // Word assembly
@@ -146,13 +109,14 @@ module ao_sorter_format (
 
   assign fmt_body = (fmt_kind == AO_PI_KIND_MARK) ? fmt_mark_body : fmt_event_body;
 
-  genvar crc_bit;
-  generate
-    for (crc_bit = 0; crc_bit < CRC_W; crc_bit = crc_bit + 1) begin : g_crc
-      assign fmt_crc[crc_bit] = (^(fmt_body & CRC_MATRIX[crc_bit*CRC_COL_W+:CRC_DATA_W])) ^
-          CRC_MATRIX[crc_bit*CRC_COL_W+CRC_DATA_W];
-    end
-  endgenerate
+  ao_crc8 #(
+      .DATA_W(CRC_DATA_W),
+      .POLY  (AO_SO_CRC_POLY),
+      .INIT  (AO_SO_CRC_INIT)
+  ) u_crc (
+      .crc_data (fmt_body),
+      .crc_value(fmt_crc)
+  );
 
   // ---------------------------------------------------------------------------
   // Output register and sequence count

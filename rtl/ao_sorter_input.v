@@ -72,47 +72,6 @@ module ao_sorter_input (
   output wire in_idle;
 
   // ---------------------------------------------------------------------------
-  // CRC-8 over bits 63:8
-  // ---------------------------------------------------------------------------
-  // The CRC is affine in the data, so each CRC bit is the parity of the data
-  // bits in one mask, flipped by the share of the initial value. The masks
-  // are built at elaboration, so each bit is one balanced XOR tree.
-  function [AO_SO_CRC_W-1:0] crc_serial;
-    input [CRC_DATA_W-1:0] data;
-    input [AO_SO_CRC_W-1:0] init;
-    reg [AO_SO_CRC_W-1:0] state;
-    reg feedback;
-    integer data_bit;
-    begin
-      state = init;
-      for (data_bit = CRC_DATA_W - 1; data_bit >= 0; data_bit = data_bit - 1) begin
-        feedback = state[AO_SO_CRC_W-1] ^ data[data_bit];
-        state = {state[AO_SO_CRC_W-2:0], 1'b0} ^ (feedback ? AO_SO_CRC_POLY : {AO_SO_CRC_W{1'b0}});
-      end
-      crc_serial = state;
-    end
-  endfunction
-
-  function [AO_SO_CRC_W*CRC_DATA_W-1:0] crc_masks;
-    input integer unused;
-    reg [AO_SO_CRC_W-1:0] column;
-    integer data_bit;
-    integer crc_bit;
-    begin
-      crc_masks = {(AO_SO_CRC_W * CRC_DATA_W) {1'b0}};
-      for (data_bit = 0; data_bit < CRC_DATA_W; data_bit = data_bit + 1) begin
-        column = crc_serial({{(CRC_DATA_W - 1) {1'b0}}, 1'b1} << data_bit, {AO_SO_CRC_W{1'b0}});
-        for (crc_bit = 0; crc_bit < AO_SO_CRC_W; crc_bit = crc_bit + 1) begin
-          crc_masks[crc_bit*CRC_DATA_W+data_bit] = column[crc_bit];
-        end
-      end
-    end
-  endfunction
-
-  localparam [AO_SO_CRC_W*CRC_DATA_W-1:0] CRC_MASKS = crc_masks(0);
-  localparam [AO_SO_CRC_W-1:0] CRC_OFFSET = crc_serial({CRC_DATA_W{1'b0}}, AO_SO_CRC_INIT);
-
-  // ---------------------------------------------------------------------------
   // Stream handshake
   // ---------------------------------------------------------------------------
   reg in_ready_en;
@@ -176,13 +135,15 @@ module ao_sorter_input (
   assign in_time_s1   = in_word_s1[AO_SW_TIME_MSB:AO_SW_TIME_LSB];
   assign in_single_s1 = in_kind_s1 == AO_SW_KIND_SINGLE;
 
-  genvar crc_bit;
-  generate
-    for (crc_bit = 0; crc_bit < AO_SO_CRC_W; crc_bit = crc_bit + 1) begin : g_crc
-      assign in_crc_s1[crc_bit] = (^(in_word_s1[AO_SO_SINGLE_W-1:AO_SO_CRC_W] &
-          CRC_MASKS[crc_bit*CRC_DATA_W+:CRC_DATA_W])) ^ CRC_OFFSET[crc_bit];
-    end
-  endgenerate
+  // CRC-8 over bits 63:8
+  ao_crc8 #(
+      .DATA_W(CRC_DATA_W),
+      .POLY  (AO_SO_CRC_POLY),
+      .INIT  (AO_SO_CRC_INIT)
+  ) u_crc (
+      .crc_data (in_word_s1[AO_SO_SINGLE_W-1:AO_SO_CRC_W]),
+      .crc_value(in_crc_s1)
+  );
 
   assign in_crc_bad_s1 = in_crc_s1 != in_word_s1[AO_SW_CRC_MSB:AO_SW_CRC_LSB];
   assign in_kind_bad_s1 = in_kind_s1[1];

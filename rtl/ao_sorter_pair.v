@@ -52,6 +52,7 @@ module ao_sorter_pair #(
   localparam integer SUM_W = DT_W + RECIP_W + 2;
 
   // Output FIFO holds every pair in flight, so the pipeline never stalls
+  // The read of the FIFO is split for a depth of six, 0 to 3 and 4 to 5
   localparam integer OUT_DEPTH = 6;
   localparam integer OUT_COUNT_W = 3;
 
@@ -433,7 +434,10 @@ module ao_sorter_pair #(
   wire p_pop;
 
   assign pr_valid = p_out_count != {OUT_COUNT_W{1'b0}};
-  assign pr_item = p_out_item[p_out_rd];
+  // The read pointer wraps after OUT_DEPTH - 1 = 5. Entries 0 to 3 and 4 to 5
+  // are read apart, so that neither index can pass the end of the array.
+  assign pr_item = p_out_rd[2] ? p_out_item[{2'b10, p_out_rd[0]}] :
+      p_out_item[{1'b0, p_out_rd[1:0]}];
   assign p_pop = pr_valid & pr_ready;
 
   always @(posedge clk or negedge rst_n) begin

@@ -7,6 +7,7 @@ rtl/ao_recip.v
 rtl/ao_recip_seed_rom.v
 rtl/ao_length_rom.v
 rtl/ao_regs.v
+rtl/ao_crc8.v
 rtl/ao_screen.v
 rtl/ao_setup_mul.v
 rtl/ao_setup_carry.v

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/ao_reset_sync.v
 rtl/ao_ram_1r1w.v
+rtl/ao_crc8.v
 rtl/ao_sorter_input.v
 rtl/ao_sorter_merge_node.v
 rtl/ao_sorter_merge.v

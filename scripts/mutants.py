@@ -45,6 +45,7 @@ UNIT_TESTS = {
     "ao_arbiter": "unit_arbiter_*",
     "ao_rmw": "unit_rmw_*,top_saturate",
     "ao_screen": "top_rejects",
+    "ao_crc8": "top_rejects,sorter_robust",
     "ao_regs": "top_markers,top_rejects",
     "ao_control": "top_markers,top_framing",
     "ao_hostmem": "top_markers,top_smoke_4lane",

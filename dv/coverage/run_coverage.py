@@ -467,6 +467,11 @@ def main():
         if row is None and not has_statements(source):
             lines.append("%-26s %8s" % (source, "no statements"))
             continue
+        # A file whose every point a rule excludes, such as the CRC leaf with
+        # its constant function, has data but no figure
+        if row is None and any(r["file"] == source and r["used"] for r in excl_lines):
+            lines.append("%-26s %8s" % (source, "all excluded"))
+            continue
         if row is None:
             lines.append("%-26s %8s" % (source, "no data"))
             failures.append("no coverage data for " + source)

@@ -16,14 +16,15 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-recon: read_slang -I rtl/include -G SENS=0 --top ao_screen_formal ao_screen.v ao_screen_formal.sv
-sens: read_slang -I rtl/include -G SENS=1 --top ao_screen_formal ao_screen.v ao_screen_formal.sv
+recon: read_slang -I rtl/include -G SENS=0 --top ao_screen_formal ao_crc8.v ao_screen.v ao_screen_formal.sv
+sens: read_slang -I rtl/include -G SENS=1 --top ao_screen_formal ao_crc8.v ao_screen.v ao_screen_formal.sv
 prep -top ao_screen_formal
 memory_map
 techmap
 opt -fast
 
 [files]
+rtl/ao_crc8.v
 rtl/ao_screen.v
 rtl/include/ao_defs.vh rtl/include/ao_defs.vh
 dv/formal/screen/ao_screen_formal.sv

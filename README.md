@@ -4,7 +4,7 @@ Anchoveta-OSEM is a time-of-flight PET list-mode OSEM reconstruction kernel in
 Verilog-2005 RTL, with a coincidence sorter as its first companion block. Each
 block is usable alone and has its own top, file list, specification, register
 header, model, testbench, proofs, mutants and layout. They share only the RAM
-wrapper and the reset synchronizer.
+wrapper, the reset synchronizer and the CRC-8 leaf.
 
 The kernel has four Joseph ray lanes that share sixteen image banks and
 sixteen 32-bit accumulator banks through a matching bank arbiter. Every event
