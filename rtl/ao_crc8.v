@@ -1,10 +1,6 @@
 // =============================================================================
 // ao_crc8.v : CRC-8 of one data word, one XOR tree a CRC bit
 // =============================================================================
-// The CRC is taken over DATA_W bits, most significant bit first, without
-// reflection or final inversion, from the initial value INIT. The event screen,
-// the sorter's input screens and its formatters share it, at any data width.
-
 module ao_crc8 #(
     parameter integer DATA_W = 120,
     parameter [7:0] POLY = 8'h07,
