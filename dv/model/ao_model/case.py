@@ -46,6 +46,9 @@ class Session:
         self.outputs_written = 0
         self.accepted_log = []
         self.ratio_segments = []
+        # A case whose tables depart from the float64 projector writes no
+        # float64 sum, so only the record itself is compared.
+        self.float_check = True
         self.unsettled = False
 
     # -------------------------------------------------------------------------
@@ -260,6 +263,8 @@ class Session:
             image = np.asarray(image, dtype=np.float64)
         x = image[indices]
         forward = float(np.dot(x, weights)) / 2.0 ** self.model.reg["IMG_FRAC"]
+        if not self.float_check:
+            forward = float("nan")
         record = info["record"]
         self.ratio_segments[-1][1].append(
             (info["fsum"], record.mult, record.add, record.length,

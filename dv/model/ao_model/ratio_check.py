@@ -68,7 +68,8 @@ def compare(expected, observed):
     if len(expected) != len(observed):
         raise RatioError("%d resets expected, %d seen by the monitor"
                          % (len(expected), len(observed)))
-    figures = dict(events=0, compared=0, worst=0.0, over=0, below_floor=0)
+    figures = dict(events=0, compared=0, worst=0.0, over=0, below_floor=0,
+                   unchecked=0)
     for index, ((kind, entries), seen) in enumerate(zip(expected, observed)):
         pending = collections.defaultdict(list)
         for key, img_frac, floor, forward in entries:
@@ -80,6 +81,9 @@ def compare(expected, observed):
                     "in the model" % ((index,) + key))
             img_frac, floor, forward = pending[key].pop()
             figures["events"] += 1
+            if forward != forward:
+                figures["unchecked"] += 1
+                continue
             mult = key[1] / 2.0 ** 20
             if mult * forward <= floor / 2.0 ** 20:
                 figures["below_floor"] += 1

@@ -88,6 +88,28 @@ def build_table_order(session, desc):
     cs.finish(session)
 
 
+def build_tof_overrange(session, desc):
+    """TOF entries above one, which the weight clamps to one."""
+    scanner, _ = cs.start(session, desc)
+    model = session.model
+    generator = ev.Generator(scanner, model.reg, session.rng)
+    phantom = ev.Cylinder(session.size, desc.get("phantom_radius", 14.0))
+    stream = ev.Stream(0)
+    session.load_image(cs.uniform_image(session))
+    session.clear_acc()
+
+    session.comment("TOF entries above one near the center")
+    session.float_check = False
+    words = geo.tof_words()
+    for k in range(desc.get("entries", 8)):
+        excess = desc.get("excess", 1 << 22) >> k
+        word = min(words[k] + excess, geo.TOF_VALUE_MASK)
+        session.wr(tm.TOF_TABLE + 4 * k, word)
+    events_run(session, generator, phantom, stream, desc["events"])
+    cs.finish(session)
+
+
 BUILDERS = {
     "table_order": build_table_order,
+    "tof_overrange": build_tof_overrange,
 }
