@@ -34,10 +34,10 @@ def test_structured_phantom(tmp_path):
     assert summary["image_rms_relative"] < 1e-3
 
 
-# sorter cases have their own writer and test
+# sorter and motion cases have their own writers and tests
 CASES = sorted(p for p in (pathlib.Path(__file__).resolve().parents[2] / "tests" /
                            "cases").glob("*.json")
-               if not p.stem.startswith("sorter_"))
+               if not p.stem.startswith(("sorter_", "motion_")))
 
 
 def check_script(tmp_path):
