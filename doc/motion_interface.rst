@@ -262,7 +262,7 @@ precision target is not claimed.
    ================== ==========================================================
    Register           Limit
    ================== ==========================================================
-   RADIUS             below 512 mm
+   RADIUS             128 mm to below 512 mm
    FOV_RADIUS         at most 0.95 RADIUS (section 6.9)
    RING_PITCH         1 mm to 8 mm
    TOF_BIN_WIDTH      1 mm to 64 mm
@@ -497,19 +497,31 @@ float64 value rounded, except where the float64 value lies within 1/256 of a
 unit of a rounding boundary, where it may differ by one. The MISS, AXIAL and
 TOF decisions agree except where the float64 quantity tested lies within
 1/256 of a unit of its limit: rho or sqrt(a) in millimetres, the ring value
-in rings and the TOF value in bins. Over 1,200,000 random events under 60
-random poses of up to 15 degrees about any axis and 30 mm along any axis, at
-the reset geometry, no event fails, the worst error of an unrounded value is
-1.8 x 10^-4 of a unit at FOV_RADIUS = 0.95 RADIUS and 6.8 x 10^-5 at 0.9
-RADIUS, and 3.9% of the kept events have a value within 1/256 of a boundary.
+in rings and the TOF value in bins. The model's tests measure 240,000 random
+crystal pairs with random TOF bins under 12 random poses of up to 15 degrees
+about any axis and 30 mm along any axis for each geometry below. No event
+fails in any of them, and 3.8% to 3.9% of the kept events have a value
+within 1/256 of a boundary.
+
+.. table:: Worst error of an unrounded index, ring or TOF value
+
+   ========================================================= ==========================
+   Geometry                                                  Worst error, units
+   ========================================================= ==========================
+   reset registers (400 mm, FOV_RADIUS 0.9 RADIUS)           7.5 x 10^-5
+   reset registers with FOV_RADIUS 0.95 RADIUS               1.9 x 10^-4
+   196 mm, 1.2 mm crystals, 1 mm pitch and TOF bins, 0.95    1.2 x 10^-4
+   511.9 mm, 7.99 mm ring pitch, 1 mm TOF bins, 0.95         5.8 x 10^-4
+   300 mm, 760 crystals, 77 rings, 5 mm TOF bins, 0.95       9.6 x 10^-5
+   ========================================================= ==========================
 
 The endpoint errors along the line are the errors of c and of the crystal
 positions multiplied by R / sqrt(R^2 - rho^2), which grows without bound
 towards tangency. FOV_RADIUS must therefore not exceed 0.95 RADIUS, where the
-factor is 3.2 and the worst error is a twentieth of the 1/256 band. Up to
-that radius the 64 mm limit of section 6.6 keeps every identity line, and the
-margin holds for crystals down to 1.2 mm, ring pitches down to 1 mm and TOF
-bins down to 1 mm.
+factor is 3.2 and the worst error stays below a sixth of the 1/256 band over
+the geometries above. Up to that radius, with RADIUS of at least 128 mm, the
+64 mm limit of section 6.6 keeps every line of the identity pose that passes
+within FOV_RADIUS.
 
 7 Poses
 =======
@@ -520,12 +532,12 @@ bins down to 1 mm.
 The pose input takes at most one word in four cycles, while the queue and
 the poses in the intake pipeline leave room in the queue. Every pose word
 taken increments POSES_RECEIVED. The pose stream has its own expected count
-and seeded flag, cleared by reset, CTRL.RESYNC and CTRL.POSE_CLEAR, and
-follows the sequence rules of section 4.1 without stale handling: a word
-whose CRC fails advances the count if the flag is set, and any other word
-with d = (seq - E) mod 256 adds d to POSES_LOST, sets E to seq + 1 and sets
-the flag. The pose is then checked in the order below and counted in the
-first class that fails, or accepted.
+E and seeded flag, cleared by reset, CTRL.RESYNC and CTRL.POSE_CLEAR, and
+follows the sequence rules of section 4.1 without stale handling. A word
+whose CRC fails advances E if the flag is set. Any other word sets E to seq +
+1 and sets the flag, and if the flag was already set it first adds d = (seq -
+E) mod 256 to POSES_LOST. The pose is then checked in the order below and
+counted in the first class that fails, or accepted.
 
 .. table:: Pose checks
 
@@ -548,7 +560,8 @@ transfer.
 -----------------
 
 After reset and after POSE_CLEAR the pose in force is the identity with time
-zero, both banks hold the identity and the queue is empty. The pose in force
+zero, both banks hold the identity, bank 0 is in force and the queue is
+empty. The pose in force
 is the one that the words leaving the screen are moved by, and the registers
 of section 10.1 show its time, quaternion and translation.
 
@@ -642,7 +655,8 @@ write.
    RESYNC           clears the seeded flags and the stale run of the event stream and the
                     seeded flag of the pose stream
    POSE_CLEAR       empties the pose queue, returns both banks and the pose in force to the
-                    identity with time zero and forgets the last accepted pose time
+                    identity with time zero and bank 0, forgets the last accepted pose
+                    time and clears the seeded flag of the pose stream
    ================ ===========================================================================
 
 8.5 Refused writes
