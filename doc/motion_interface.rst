@@ -698,8 +698,9 @@ The outcomes below hold wherever requests meet on one resource.
                                                     (8 cycles later) before the selection ends, else
                                                     it waits for the next mark
    a pose at exactly the time of a mark             applied at that mark
-   two marks back to back that both change the      the second waits for the first's bank, then for
-   pose                                             the words of its own old bank (section 7.4)
+   two marks back to back that both change the      the second writes the bank that the words ahead
+   pose                                             of the first still name, so it waits until they
+                                                    have passed stage 27 (section 7.4)
    a bank write and a word of that bank in flight   the mark waits until the word has passed stage 27
    RUN cleared while a mark waits                   the pose input stays open until the selection ends
    counter increment on the edge of a low-word read the read returns the value before or after it, either
