@@ -132,7 +132,7 @@ def figures(folder):
     drc = drc_count(read(folder, "5_route_drc.rpt"), "DRC")
 
     needed = ["clock_period_ps", "core_area_um2", "utilization_percent", "standard_cells", "macros",
-              "antenna_violating_nets"]
+              "antenna_violating_nets", "unrouted_nets", "ports_without_delay"]
     for key in needed:
         if key not in summary:
             raise ReportError(f"summary: no {key}")
@@ -150,6 +150,8 @@ def figures(folder):
         ("Frequency at worst slack (MHz)", f"{1e6 / (period - min(setup_worst, 0.0)):.1f}"),
         ("DRC violations, detailed route", f"{drc}"),
         ("Antenna violating nets", f"{summary['antenna_violating_nets']:.0f}"),
+        ("Unrouted signal nets", f"{summary['unrouted_nets']:.0f}"),
+        ("Ports without min or max delay", f"{summary['ports_without_delay']:.0f}"),
         ("Core area (um2)", f"{summary['core_area_um2']:.0f}"),
         ("Utilization (%)", f"{summary['utilization_percent']:.1f}"),
         ("Standard cells", f"{summary['standard_cells']:.0f}"),

@@ -1,5 +1,5 @@
 # =============================================================================
-# signoff.tcl : routed timing, area and count reports
+# signoff.tcl : routed timing, area, count and routing reports
 # =============================================================================
 
 set report_dir $::env(REPORTS_DIR)
@@ -63,3 +63,8 @@ puts $handle [format "%-24s %d"   standard_cells $cell_count]
 puts $handle [format "%-24s %d"   macros $macro_count]
 puts $handle [format "%-24s %d"   antenna_violating_nets $antenna_nets]
 close $handle
+
+# -----------------------------------------------------------------------------
+# Routing and port delays
+# -----------------------------------------------------------------------------
+source [file join [file dirname [info script]] signoff_routing.tcl]

@@ -49,4 +49,4 @@ export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(SORTER_HOOKS)/reset_untimed.tcl
 # IR drop analysis is left out because it is not part of sign-off here.
 export PWR_NETS_VOLTAGES     =
 export GND_NETS_VOLTAGES     =
-export POST_FINAL_REPORT_TCL = $(SORTER_CONFIG_DIR)signoff.tcl
+export POST_FINAL_REPORT_TCL = $(SORTER_CONFIG_DIR)../pnr/signoff.tcl

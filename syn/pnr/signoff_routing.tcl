@@ -1,8 +1,11 @@
 # =============================================================================
-# signoff.tcl : sorter sign-off reports, routing and port delays
+# signoff_routing.tcl : unrouted nets and ports without delays
 # =============================================================================
+# Appends two lines to the summary that signoff.tcl writes. It needs the
+# block and REPORTS_DIR, so a finished layout can be checked again alone.
 
-source [file join [file dirname [info script]] .. pnr signoff.tcl]
+set report_dir $::env(REPORTS_DIR)
+set block      [ord::get_db_block]
 
 # -----------------------------------------------------------------------------
 # Nets without wires
