@@ -87,4 +87,20 @@ module ao_recon #(
   // ===========================================================================
   ao_recon_netlist u_netlist (.*);
 
+  // ===========================================================================
+  // Counter deposit targets
+  // ===========================================================================
+  // The testbench deposits counter values by hierarchical name. These
+  // registers take the deposit and drive nothing, so a case that deposits a
+  // counter can't pass at gate level.
+  localparam integer COUNTERS = 21;
+
+  genvar n;
+
+  if (1) begin : u_regs
+    for (n = 0; n < COUNTERS; n = n + 1) begin : g_counter
+      reg [63:0] value;
+    end
+  end
+
 endmodule
