@@ -22,6 +22,7 @@ include tools/pnr.mk
 include tools/equiv.mk
 include tools/gls.mk
 include tools/sorter.mk
+include tools/motion.mk
 include dv/perf/perf.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
