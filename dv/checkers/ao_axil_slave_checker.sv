@@ -204,6 +204,10 @@ module ao_axil_slave_checker #(
       read_sample && read_error |=>
       s_axil_rvalid && s_axil_rresp == RESP_SLVERR && s_axil_rdata == '0);
 
+  a_slverr_data_zero :
+  assert property (@(posedge clk) disable iff (after_reset)
+      s_axil_rvalid && s_axil_rresp == RESP_SLVERR |-> s_axil_rdata == '0);
+
   a_r_from_sample :
   assert property (@(posedge clk) disable iff (after_reset) s_axil_rvalid && !$past(
       s_axil_rvalid

@@ -9,19 +9,6 @@ module ao_sorter_regs_checker #(
 ) (
     input wire                       clk,
     input wire                       rst_n,
-    input wire                       s_axil_awvalid,
-    input wire                       s_axil_awready,
-    input wire                       s_axil_wvalid,
-    input wire                       s_axil_wready,
-    input wire [                1:0] s_axil_bresp,
-    input wire                       s_axil_bvalid,
-    input wire                       s_axil_bready,
-    input wire                       s_axil_arvalid,
-    input wire                       s_axil_arready,
-    input wire [               31:0] s_axil_rdata,
-    input wire [                1:0] s_axil_rresp,
-    input wire                       s_axil_rvalid,
-    input wire                       s_axil_rready,
     input wire                       cfg_run,
     input wire                       cfg_flush,
     input wire                       st_empty,
@@ -40,8 +27,6 @@ module ao_sorter_regs_checker #(
   `include "ao_sorter_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] RESP_SLVERR = 2'b10;
-
   reg after_reset;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) after_reset <= 1'b1;
@@ -49,50 +34,8 @@ module ao_sorter_regs_checker #(
   end
 
   // ---------------------------------------------------------------------------
-  // AXI4-Lite handshakes
+  // Write spacing
   // ---------------------------------------------------------------------------
-  a_ready_reset :
-  assert property (@(posedge clk) (!rst_n || after_reset) |->
-      !s_axil_awready && !s_axil_wready && !s_axil_arready);
-
-  a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
-  ));
-
-  a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      {s_axil_rdata, s_axil_rresp}
-  ));
-
-  a_error_read_zero :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset)
-      s_axil_rvalid && (s_axil_rresp == RESP_SLVERR) |-> s_axil_rdata == '0);
-
-  // One write and one read in flight
-  a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset)
-      s_axil_bvalid |-> !s_axil_awready && !s_axil_wready);
-
-  reg read_open;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_open <= 1'b0;
-    else if (s_axil_arvalid && s_axil_arready) read_open <= 1'b1;
-    else if (s_axil_rvalid && s_axil_rready) read_open <= 1'b0;
-  end
-
-  a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset) read_open |-> !s_axil_arready);
-
-  a_response_of_read :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset) s_axil_rvalid |-> read_open);
-
-  a_write_response :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset)
-      write_fire |=> s_axil_bvalid && (s_axil_bresp == (refused ? RESP_SLVERR : 2'b00)));
-
   // The delay limit flag needs writes three cycles apart
   a_write_spacing :
   assert property (@(posedge clk) disable iff (!rst_n || after_reset)
@@ -151,30 +94,17 @@ bind ao_sorter_regs ao_sorter_regs_checker #(
     .COUNTER_W(COUNTER_W),
     .STICKY_W (AO_SK_W)
 ) u_regs_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
-    .s_axil_bready (s_axil_bready),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata  (s_axil_rdata),
-    .s_axil_rresp  (s_axil_rresp),
-    .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
-    .cfg_run       (cfg_run),
-    .cfg_flush     (cfg_flush),
-    .st_empty      (rg_empty),
-    .write_fire    (rg_write_fire),
-    .refused       (rg_refused),
-    .counter_clear (rg_counter_clear),
-    .flush_done    (rg_flush_done),
-    .sticky        (rg_sticky),
-    .irq_enable    (rg_irq_enable),
-    .irq           (irq),
-    .counters      (rg_counter_flat[SLOTS*COUNTER_W-1:0])
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg_run      (cfg_run),
+    .cfg_flush    (cfg_flush),
+    .st_empty     (rg_empty),
+    .write_fire   (rg_write_fire),
+    .refused      (rg_refused),
+    .counter_clear(rg_counter_clear),
+    .flush_done   (rg_flush_done),
+    .sticky       (rg_sticky),
+    .irq_enable   (rg_irq_enable),
+    .irq          (irq),
+    .counters     (rg_counter_flat[SLOTS*COUNTER_W-1:0])
 );
