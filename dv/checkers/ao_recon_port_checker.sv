@@ -73,7 +73,8 @@ module ao_recon_port_checker (
   localparam logic [1:0] SETTLED = 2'd3;
 
   // Read by the testbench for its summary
-  int unsigned failures = 0;
+  int unsigned failures;
+  int unsigned port_failures = 0;
 
   logic [1:0] since_reset;
 
@@ -102,21 +103,21 @@ module ao_recon_port_checker (
   quiet_ready_a :
   assert property (@(posedge aclk) quiet |-> ready_outputs == '0)
   else begin
-    failures++;
+    port_failures++;
     $error("ready output %b high in reset or in the first cycle after it", ready_outputs);
   end
 
   quiet_valid_a :
   assert property (@(posedge aclk) quiet |-> valid_outputs == '0)
   else begin
-    failures++;
+    port_failures++;
     $error("valid output %b high in reset or in the first cycle after it", valid_outputs);
   end
 
   known_a :
   assert property (@(posedge aclk) !quiet |-> !$isunknown({ready_outputs, valid_outputs, irq}))
   else begin
-    failures++;
+    port_failures++;
     $error("handshake output or irq unknown");
   end
 
@@ -130,7 +131,7 @@ module ao_recon_port_checker (
       s_axis_event_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("event word withdrawn or changed before tready");
   end
 
@@ -141,7 +142,7 @@ module ao_recon_port_checker (
       {s_axis_invsens_tdata, s_axis_invsens_tlast}
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("inverse sensitivity beat withdrawn or changed before tready");
   end
 
@@ -152,58 +153,8 @@ module ao_recon_port_checker (
       {m_axis_image_tdata, m_axis_image_tlast}
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("image beat withdrawn or changed before tready");
-  end
-
-  axil_aw_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
-      s_axil_awaddr
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite AW withdrawn or changed before awready");
-  end
-
-  axil_w_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
-      {s_axil_wdata, s_axil_wstrb}
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite W withdrawn or changed before wready");
-  end
-
-  axil_b_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite B withdrawn or changed before bready");
-  end
-
-  axil_ar_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
-      s_axil_araddr
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite AR withdrawn or changed before arready");
-  end
-
-  axil_r_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      {s_axil_rdata, s_axil_rresp}
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite R withdrawn or changed before rready");
   end
 
   axi_aw_hold_a :
@@ -213,7 +164,7 @@ module ao_recon_port_checker (
       {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst}
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 AW withdrawn or changed before awready");
   end
 
@@ -224,7 +175,7 @@ module ao_recon_port_checker (
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 W withdrawn or changed before wready");
   end
 
@@ -234,7 +185,7 @@ module ao_recon_port_checker (
       {s_axi_bid, s_axi_bresp}
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 B withdrawn or changed before bready");
   end
 
@@ -245,7 +196,7 @@ module ao_recon_port_checker (
       {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst}
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 AR withdrawn or changed before arready");
   end
 
@@ -256,70 +207,25 @@ module ao_recon_port_checker (
       {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 R withdrawn or changed before rready");
   end
 
   // ---------------------------------------------------------------------------
-  // AXI4-Lite transaction order
+  // AXI4-Lite
   // ---------------------------------------------------------------------------
-  wire  axil_aw_fire = s_axil_awvalid && s_axil_awready;
-  wire  axil_w_fire = s_axil_wvalid && s_axil_wready;
-  wire  axil_b_fire = s_axil_bvalid && s_axil_bready;
-  wire  axil_ar_fire = s_axil_arvalid && s_axil_arready;
-  wire  axil_r_fire = s_axil_rvalid && s_axil_rready;
+  int unsigned axil_failures;
+  logic        unused_axil_write_open;
 
-  logic axil_aw_taken;
-  logic axil_w_taken;
-  logic axil_ar_taken;
+  ao_axil_port_checker #(
+      .ADDR_W(16)
+  ) u_axil (
+      .*,
+      .failures  (axil_failures),
+      .write_open(unused_axil_write_open)
+  );
 
-  always @(posedge aclk or negedge aresetn) begin
-    if (!aresetn) begin
-      axil_aw_taken <= 1'b0;
-      axil_w_taken  <= 1'b0;
-      axil_ar_taken <= 1'b0;
-    end else begin
-      if (axil_b_fire) begin
-        axil_aw_taken <= 1'b0;
-        axil_w_taken  <= 1'b0;
-      end
-      if (axil_aw_fire) axil_aw_taken <= 1'b1;
-      if (axil_w_fire) axil_w_taken <= 1'b1;
-      if (axil_r_fire) axil_ar_taken <= 1'b0;
-      if (axil_ar_fire) axil_ar_taken <= 1'b1;
-    end
-  end
-
-  axil_b_after_aw_w_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_bvalid |-> axil_aw_taken && axil_w_taken)
-  else begin
-    failures++;
-    $error("AXI4-Lite B before its AW and W were taken");
-  end
-
-  axil_r_after_ar_a :
-  assert property (@(posedge aclk) disable iff (!aresetn) s_axil_rvalid |-> axil_ar_taken)
-  else begin
-    failures++;
-    $error("AXI4-Lite R without a read");
-  end
-
-  axil_one_write_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      axil_aw_fire |-> !axil_aw_taken || axil_b_fire)
-  else begin
-    failures++;
-    $error("AXI4-Lite second write address taken before B");
-  end
-
-  axil_one_read_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      axil_ar_fire |-> !axil_ar_taken || axil_r_fire)
-  else begin
-    failures++;
-    $error("AXI4-Lite second read address taken before R");
-  end
+  assign failures = port_failures + axil_failures;
 
   // ---------------------------------------------------------------------------
   // AXI4 bursts
@@ -387,7 +293,7 @@ module ao_recon_port_checker (
   assert property (@(posedge aclk) disable iff (!aresetn)
       axi_aw_fire || axi_ar_fire |-> !burst_busy && !(axi_aw_fire && axi_ar_fire))
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 burst address taken while another burst is open");
   end
 
@@ -395,7 +301,7 @@ module ao_recon_port_checker (
   assert property (@(posedge aclk) disable iff (!aresetn)
       axi_w_fire && write_open |-> s_axi_wlast == (write_beat == {1'b0, write_len}))
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 WLAST not on beat AWLEN + 1");
   end
 
@@ -403,21 +309,21 @@ module ao_recon_port_checker (
   assert property (@(posedge aclk) disable iff (!aresetn)
       s_axi_bvalid |-> write_open && write_data_done)
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 B before the address and every W beat were taken");
   end
 
   axi_bid_a :
   assert property (@(posedge aclk) disable iff (!aresetn) s_axi_bvalid |-> s_axi_bid == write_id)
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 BID %h differs from AWID %h", s_axi_bid, write_id);
   end
 
   axi_r_open_a :
   assert property (@(posedge aclk) disable iff (!aresetn) s_axi_rvalid |-> read_open)
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 R beat without an open read burst");
   end
 
@@ -425,14 +331,14 @@ module ao_recon_port_checker (
   assert property (@(posedge aclk) disable iff (!aresetn)
       s_axi_rvalid |-> s_axi_rlast == (read_beat == {1'b0, read_len}))
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 RLAST not on beat ARLEN + 1");
   end
 
   axi_rid_a :
   assert property (@(posedge aclk) disable iff (!aresetn) s_axi_rvalid |-> s_axi_rid == read_id)
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 RID %h differs from ARID %h", s_axi_rid, read_id);
   end
 
@@ -440,7 +346,7 @@ module ao_recon_port_checker (
   assert property (@(posedge aclk) disable iff (!aresetn)
       s_axi_rvalid && s_axi_rresp != 2'b00 |-> s_axi_rdata == '0)
   else begin
-    failures++;
+    port_failures++;
     $error("AXI4 read data not zero on an error beat");
   end
 
@@ -452,128 +358,12 @@ endmodule
 // The sens top has no inverse sensitivity stream, so its inputs are tied off.
 `ifdef AO_SENS
 bind ao_sens ao_recon_port_checker u_port_checker (
-    .aclk                 (aclk),
-    .aresetn              (aresetn),
-    .s_axis_event_tdata   (s_axis_event_tdata),
-    .s_axis_event_tvalid  (s_axis_event_tvalid),
-    .s_axis_event_tready  (s_axis_event_tready),
-    .s_axil_awaddr        (s_axil_awaddr),
-    .s_axil_awvalid       (s_axil_awvalid),
-    .s_axil_awready       (s_axil_awready),
-    .s_axil_wdata         (s_axil_wdata),
-    .s_axil_wstrb         (s_axil_wstrb),
-    .s_axil_wvalid        (s_axil_wvalid),
-    .s_axil_wready        (s_axil_wready),
-    .s_axil_bresp         (s_axil_bresp),
-    .s_axil_bvalid        (s_axil_bvalid),
-    .s_axil_bready        (s_axil_bready),
-    .s_axil_araddr        (s_axil_araddr),
-    .s_axil_arvalid       (s_axil_arvalid),
-    .s_axil_arready       (s_axil_arready),
-    .s_axil_rdata         (s_axil_rdata),
-    .s_axil_rresp         (s_axil_rresp),
-    .s_axil_rvalid        (s_axil_rvalid),
-    .s_axil_rready        (s_axil_rready),
-    .s_axi_awid           (s_axi_awid),
-    .s_axi_awaddr         (s_axi_awaddr),
-    .s_axi_awlen          (s_axi_awlen),
-    .s_axi_awsize         (s_axi_awsize),
-    .s_axi_awburst        (s_axi_awburst),
-    .s_axi_awvalid        (s_axi_awvalid),
-    .s_axi_awready        (s_axi_awready),
-    .s_axi_wdata          (s_axi_wdata),
-    .s_axi_wstrb          (s_axi_wstrb),
-    .s_axi_wlast          (s_axi_wlast),
-    .s_axi_wvalid         (s_axi_wvalid),
-    .s_axi_wready         (s_axi_wready),
-    .s_axi_bid            (s_axi_bid),
-    .s_axi_bresp          (s_axi_bresp),
-    .s_axi_bvalid         (s_axi_bvalid),
-    .s_axi_bready         (s_axi_bready),
-    .s_axi_arid           (s_axi_arid),
-    .s_axi_araddr         (s_axi_araddr),
-    .s_axi_arlen          (s_axi_arlen),
-    .s_axi_arsize         (s_axi_arsize),
-    .s_axi_arburst        (s_axi_arburst),
-    .s_axi_arvalid        (s_axi_arvalid),
-    .s_axi_arready        (s_axi_arready),
-    .s_axi_rid            (s_axi_rid),
-    .s_axi_rdata          (s_axi_rdata),
-    .s_axi_rresp          (s_axi_rresp),
-    .s_axi_rlast          (s_axi_rlast),
-    .s_axi_rvalid         (s_axi_rvalid),
-    .s_axi_rready         (s_axi_rready),
+    .*,
     .s_axis_invsens_tdata ('0),
     .s_axis_invsens_tvalid(1'b0),
     .s_axis_invsens_tready(1'b0),
-    .s_axis_invsens_tlast (1'b0),
-    .m_axis_image_tdata   (m_axis_image_tdata),
-    .m_axis_image_tvalid  (m_axis_image_tvalid),
-    .m_axis_image_tready  (m_axis_image_tready),
-    .m_axis_image_tlast   (m_axis_image_tlast),
-    .irq                  (irq)
+    .s_axis_invsens_tlast (1'b0)
 );
 `else
-bind ao_recon ao_recon_port_checker u_port_checker (
-    .aclk                 (aclk),
-    .aresetn              (aresetn),
-    .s_axis_event_tdata   (s_axis_event_tdata),
-    .s_axis_event_tvalid  (s_axis_event_tvalid),
-    .s_axis_event_tready  (s_axis_event_tready),
-    .s_axil_awaddr        (s_axil_awaddr),
-    .s_axil_awvalid       (s_axil_awvalid),
-    .s_axil_awready       (s_axil_awready),
-    .s_axil_wdata         (s_axil_wdata),
-    .s_axil_wstrb         (s_axil_wstrb),
-    .s_axil_wvalid        (s_axil_wvalid),
-    .s_axil_wready        (s_axil_wready),
-    .s_axil_bresp         (s_axil_bresp),
-    .s_axil_bvalid        (s_axil_bvalid),
-    .s_axil_bready        (s_axil_bready),
-    .s_axil_araddr        (s_axil_araddr),
-    .s_axil_arvalid       (s_axil_arvalid),
-    .s_axil_arready       (s_axil_arready),
-    .s_axil_rdata         (s_axil_rdata),
-    .s_axil_rresp         (s_axil_rresp),
-    .s_axil_rvalid        (s_axil_rvalid),
-    .s_axil_rready        (s_axil_rready),
-    .s_axi_awid           (s_axi_awid),
-    .s_axi_awaddr         (s_axi_awaddr),
-    .s_axi_awlen          (s_axi_awlen),
-    .s_axi_awsize         (s_axi_awsize),
-    .s_axi_awburst        (s_axi_awburst),
-    .s_axi_awvalid        (s_axi_awvalid),
-    .s_axi_awready        (s_axi_awready),
-    .s_axi_wdata          (s_axi_wdata),
-    .s_axi_wstrb          (s_axi_wstrb),
-    .s_axi_wlast          (s_axi_wlast),
-    .s_axi_wvalid         (s_axi_wvalid),
-    .s_axi_wready         (s_axi_wready),
-    .s_axi_bid            (s_axi_bid),
-    .s_axi_bresp          (s_axi_bresp),
-    .s_axi_bvalid         (s_axi_bvalid),
-    .s_axi_bready         (s_axi_bready),
-    .s_axi_arid           (s_axi_arid),
-    .s_axi_araddr         (s_axi_araddr),
-    .s_axi_arlen          (s_axi_arlen),
-    .s_axi_arsize         (s_axi_arsize),
-    .s_axi_arburst        (s_axi_arburst),
-    .s_axi_arvalid        (s_axi_arvalid),
-    .s_axi_arready        (s_axi_arready),
-    .s_axi_rid            (s_axi_rid),
-    .s_axi_rdata          (s_axi_rdata),
-    .s_axi_rresp          (s_axi_rresp),
-    .s_axi_rlast          (s_axi_rlast),
-    .s_axi_rvalid         (s_axi_rvalid),
-    .s_axi_rready         (s_axi_rready),
-    .s_axis_invsens_tdata (s_axis_invsens_tdata),
-    .s_axis_invsens_tvalid(s_axis_invsens_tvalid),
-    .s_axis_invsens_tready(s_axis_invsens_tready),
-    .s_axis_invsens_tlast (s_axis_invsens_tlast),
-    .m_axis_image_tdata   (m_axis_image_tdata),
-    .m_axis_image_tvalid  (m_axis_image_tvalid),
-    .m_axis_image_tready  (m_axis_image_tready),
-    .m_axis_image_tlast   (m_axis_image_tlast),
-    .irq                  (irq)
-);
+bind ao_recon ao_recon_port_checker u_port_checker (.*);
 `endif

@@ -35,10 +35,9 @@ module ao_sorter_port_checker #(
     input logic                 irq
 );
 
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-
   // Read by the testbench for its summary
-  int unsigned failures = 0;
+  int unsigned failures;
+  int unsigned port_failures = 0;
 
   // ---------------------------------------------------------------------------
   // Reset window
@@ -67,21 +66,21 @@ module ao_sorter_port_checker #(
   quiet_ready_a :
   assert property (@(posedge aclk) quiet |-> ready_outputs == '0)
   else begin
-    failures++;
+    port_failures++;
     $error("ready output %b high in reset or in the release cycle", ready_outputs);
   end
 
   quiet_valid_a :
   assert property (@(posedge aclk) quiet |-> valid_outputs == '0)
   else begin
-    failures++;
+    port_failures++;
     $error("valid output %b high in reset or in the release cycle", valid_outputs);
   end
 
   known_a :
   assert property (@(posedge aclk) !quiet |-> !$isunknown({ready_outputs, valid_outputs, irq}))
   else begin
-    failures++;
+    port_failures++;
     $error("handshake output or irq unknown");
   end
 
@@ -96,7 +95,7 @@ module ao_sorter_port_checker #(
         s_axis_single_tdata[64*n+:64]
     ))
     else begin
-      failures++;
+      port_failures++;
       $error("single word of input %0d withdrawn or changed before tready", n);
     end
   end
@@ -108,7 +107,7 @@ module ao_sorter_port_checker #(
       m_axis_prompt_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("prompt word withdrawn or changed before tready");
   end
 
@@ -119,7 +118,7 @@ module ao_sorter_port_checker #(
       m_axis_delayed_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("delayed word withdrawn or changed before tready");
   end
 
@@ -128,7 +127,7 @@ module ao_sorter_port_checker #(
       m_axis_prompt_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("prompt word unknown");
   end
 
@@ -137,79 +136,25 @@ module ao_sorter_port_checker #(
       m_axis_delayed_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("delayed word unknown");
-  end
-
-  axil_b_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite B withdrawn or changed before bready");
-  end
-
-  axil_r_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      {s_axil_rdata, s_axil_rresp}
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite R withdrawn or changed before rready");
   end
 
   // ---------------------------------------------------------------------------
   // Register accesses
   // ---------------------------------------------------------------------------
-  // Open counts of address, data and response handshakes. The master keeps
-  // one write and one read open at a time.
-  int unsigned aw_taken;
-  int unsigned w_taken;
-  int unsigned b_taken;
-  int unsigned ar_taken;
-  int unsigned r_taken;
+  int unsigned axil_failures;
+  logic        write_open;
 
-  always @(posedge aclk or negedge aresetn) begin
-    if (!aresetn) begin
-      aw_taken <= 0;
-      w_taken  <= 0;
-      b_taken  <= 0;
-      ar_taken <= 0;
-      r_taken  <= 0;
-    end else begin
-      aw_taken <= aw_taken + (s_axil_awvalid && s_axil_awready);
-      w_taken  <= w_taken + (s_axil_wvalid && s_axil_wready);
-      b_taken  <= b_taken + (s_axil_bvalid && s_axil_bready);
-      ar_taken <= ar_taken + (s_axil_arvalid && s_axil_arready);
-      r_taken  <= r_taken + (s_axil_rvalid && s_axil_rready);
-    end
-  end
+  ao_axil_port_checker #(
+      .ADDR_W(12)
+  ) u_axil (
+      .*,
+      .failures  (axil_failures),
+      .write_open(write_open)
+  );
 
-  b_after_write_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_bvalid |-> aw_taken > b_taken && w_taken > b_taken)
-  else begin
-    failures++;
-    $error("AXI4-Lite B without a write whose AW and W were taken");
-  end
-
-  r_after_read_a :
-  assert property (@(posedge aclk) disable iff (!aresetn) s_axil_rvalid |-> ar_taken > r_taken)
-  else begin
-    failures++;
-    $error("AXI4-Lite R without a read whose AR was taken");
-  end
-
-  error_zero_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_rvalid && s_axil_rresp == RESP_SLVERR |-> s_axil_rdata == '0)
-  else begin
-    failures++;
-    $error("AXI4-Lite read error with data %08h", s_axil_rdata);
-  end
+  assign failures = port_failures + axil_failures;
 
   // ---------------------------------------------------------------------------
   // Interrupt
@@ -247,15 +192,13 @@ module ao_sorter_port_checker #(
     end
   end
 
-  wire write_open = aw_taken != b_taken || w_taken != b_taken;
-
   irq_enabled_a :
   assert property (@(posedge aclk) disable iff (quiet)
       irq_enable_known && irq_enable == '0 && !write_open && $past(
       !write_open
   ) |-> !irq)
   else begin
-    failures++;
+    port_failures++;
     $error("irq high while IRQ_ENABLE is zero");
   end
 
@@ -265,7 +208,7 @@ module ao_sorter_port_checker #(
       {read_addr[11:2], 2'b00} == ADDR_STICKY && irq_enable_known &&
       (s_axil_rdata[4:0] & irq_enable) != '0 |-> irq)
   else begin
-    failures++;
+    port_failures++;
     $error("irq low while STICKY %02h holds a bit of IRQ_ENABLE %02h", s_axil_rdata[4:0],
            irq_enable);
   end
@@ -275,36 +218,4 @@ endmodule
 // =============================================================================
 // Bind
 // =============================================================================
-bind ao_sorter ao_sorter_port_checker #(
-    .INPUTS(INPUTS)
-) u_port_checker (
-    .aclk                 (aclk),
-    .aresetn              (aresetn),
-    .s_axis_single_tdata  (s_axis_single_tdata),
-    .s_axis_single_tvalid (s_axis_single_tvalid),
-    .s_axis_single_tready (s_axis_single_tready),
-    .m_axis_prompt_tdata  (m_axis_prompt_tdata),
-    .m_axis_prompt_tvalid (m_axis_prompt_tvalid),
-    .m_axis_prompt_tready (m_axis_prompt_tready),
-    .m_axis_delayed_tdata (m_axis_delayed_tdata),
-    .m_axis_delayed_tvalid(m_axis_delayed_tvalid),
-    .m_axis_delayed_tready(m_axis_delayed_tready),
-    .s_axil_awaddr        (s_axil_awaddr),
-    .s_axil_awvalid       (s_axil_awvalid),
-    .s_axil_awready       (s_axil_awready),
-    .s_axil_wdata         (s_axil_wdata),
-    .s_axil_wstrb         (s_axil_wstrb),
-    .s_axil_wvalid        (s_axil_wvalid),
-    .s_axil_wready        (s_axil_wready),
-    .s_axil_bresp         (s_axil_bresp),
-    .s_axil_bvalid        (s_axil_bvalid),
-    .s_axil_bready        (s_axil_bready),
-    .s_axil_araddr        (s_axil_araddr),
-    .s_axil_arvalid       (s_axil_arvalid),
-    .s_axil_arready       (s_axil_arready),
-    .s_axil_rdata         (s_axil_rdata),
-    .s_axil_rresp         (s_axil_rresp),
-    .s_axil_rvalid        (s_axil_rvalid),
-    .s_axil_rready        (s_axil_rready),
-    .irq                  (irq)
-);
+bind ao_sorter ao_sorter_port_checker #(.INPUTS(INPUTS)) u_port_checker (.*);

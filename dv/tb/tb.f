@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tb
+dv/checkers/ao_axil_port_checker.sv
 dv/checkers/ao_recon_port_checker.sv
 dv/tb/ao_accuracy_monitor.sv
 dv/tb/ao_sys_if.sv
