@@ -8,13 +8,6 @@ package ao_sorter_tb_pkg;
     logic        nogap;
   } ao_single_t;
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
-
-  // One in PERCENT cycles, or zero cycles when PERCENT is zero
-  function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
 
   // Kernel's CRC-8 over bits 127:8, most significant bit first
   function automatic logic [7:0] crc8_event(logic [127:0] word);
@@ -29,6 +22,7 @@ package ao_sorter_tb_pkg;
     return crc;
   endfunction
 
+  `include "ao_tb_common.svh"
   `include "ao_scoreboard.svh"
   `include "ao_axil_master.svh"
   `include "ao_sorter_driver.svh"

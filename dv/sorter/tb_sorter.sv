@@ -127,29 +127,13 @@ module tb_sorter;
   string           case_name = "";
   longint unsigned max_cycles = MAX_CYCLES_DEFAULT;
 
-  function automatic string case_of(string path);
-    int slashes[$];
-    for (int i = 0; i < path.len(); i++) if (path.getc(i) == 8'h2f) slashes.push_back(i);
-    if (slashes.size() == 0) return path;
-    if (slashes.size() == 1) return path.substr(0, slashes[0] - 1);
-    return path.substr(slashes[slashes.size()-2] + 1, slashes[slashes.size()-1] - 1);
-  endfunction
-
-  // A run without a single check has verified nothing, so it fails
   task automatic finish_run();
-    if (u_dut.u_port_checker.failures != 0)
-      sb.fail($sformatf("%0d port protocol assertions failed", u_dut.u_port_checker.failures));
-    if (sb.passed == 0 && sb.failed == 0) sb.fail("no check ran");
-    $display("%0d cycles, %0d prompt and %0d delayed words received", sys.cycle,
-             prompt == null ? 0 : prompt.received, delayed == null ? 0 : delayed.received);
-    $display("%0d passed, %0d failed", sb.passed, sb.failed);
-    if (sb.failed == 0) begin
-      $display("TEST PASSED: %s (%0d checks)", case_name, sb.passed);
-      $finish;
-    end else begin
-      $display("TEST FAILED: %s (%0d errors)", case_name, sb.failed);
-      $fatal(1, "test failed");
-    end
+    sb.finish(case_name, u_dut.u_port_checker.failures, $sformatf(
+              "%0d cycles, %0d prompt and %0d delayed words received",
+              sys.cycle,
+              prompt == null ? 0 : prompt.received,
+              delayed == null ? 0 : delayed.received
+              ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -242,18 +226,6 @@ module tb_sorter;
     script.run(case_path);
     sb.where = "end";
     finish_run();
-  end
-
-  // ---------------------------------------------------------------------------
-  // Assertions from the first falling edge
-  // ---------------------------------------------------------------------------
-  // From a random start state the synchronized reset can already be low, so
-  // the flops see no reset edge and only clear at the first rising edge. Every
-  // assertion skips that edge to avoid reporting the start state.
-  initial begin
-    $assertoff;
-    @(negedge aclk);
-    $asserton;
   end
 
   // ---------------------------------------------------------------------------

@@ -8,16 +8,10 @@ package ao_tb_pkg;
     logic         last;
   } ao_beat_t;
 
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [2:0] SIZE_BEAT = 3'd5;
 
-  // One in PERCENT cycles, or zero cycles when PERCENT is zero
-  function automatic bit chance(int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
-
+  `include "ao_tb_common.svh"
   `include "ao_scoreboard.svh"
   `include "ao_axil_master.svh"
   `include "ao_axi_master.svh"
