@@ -99,20 +99,9 @@ module tb_arbiter #(
   always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------------------
-  // Random numbers
+  // Tallies and random numbers
   // ---------------------------------------------------------------------------
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int unsigned below(int unsigned limit);
-    return rand32() % limit;
-  endfunction
+  `include "ao_unit_tb.svh"
 
   // ---------------------------------------------------------------------------
   // Model and results
@@ -121,18 +110,15 @@ module tb_arbiter #(
   int unsigned                 model_pushed     [QUEUES] [$];
   int unsigned                 last_pop         [QUEUES];
   int unsigned                 serial = 0;
-  int unsigned                 passed = 0;
-  int unsigned                 failed = 0;
   int unsigned                 max_head = 0;
   int unsigned                 max_wait = 0;
   int unsigned                 heavy_pops = 0;
   int unsigned                 heavy_cycles = 0;
   mode_t                       mode;
 
-  task automatic fail(string what);
-    failed++;
-    if (failed <= 20) $display("FAIL cycle %0d mode %s: %s", cycle, mode.name(), what);
-  endtask
+  function automatic string where();
+    return $sformatf("cycle %0d mode %s", cycle, mode.name());
+  endfunction
 
   function automatic bit model_empty();
     for (int q = 0; q < QUEUES; q++) if (model_payload[q].size() != 0) return 1'b0;
@@ -291,8 +277,7 @@ module tb_arbiter #(
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED);
-    for (int k = 0; k < 4; k++) void'(rand32());
+    seed_random(64'h9E37_79B9_7F4A_7C15);
     push_valid   = '0;
     push_bank    = '0;
     push_payload = '0;
@@ -322,9 +307,7 @@ module tb_arbiter #(
              max_head, HEAD_BOUND, max_wait, ENTRY_BOUND);
     $display("tb_arbiter: %0d accesses a cycle under load (x100)",
              (heavy_pops * 100) / ((heavy_cycles == 0) ? 1 : heavy_cycles));
-    $display("tb_arbiter: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_arbiter failed");
-    $finish;
+    finish_test("tb_arbiter");
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit
 +incdir+rtl/include
 rtl/ao_axil_slave.v
 rtl/ao_regs.v

@@ -251,32 +251,14 @@ module tb_regs_control #(
   // ---------------------------------------------------------------------------
   // Results and random numbers
   // ---------------------------------------------------------------------------
-  int unsigned     passed = 0;
-  int unsigned     failed = 0;
-  string           phase = "start";
-  longint unsigned rng_state;
+  `include "ao_unit_tb.svh"
+
+  string phase = "start";
 
   always @(phase) $display("tb_regs_control: %0t %s", $time, phase);
 
-  task automatic fail(string what);
-    failed++;
-    if (failed <= 30) $display("FAIL %0t %s: %s", $time, phase, what);
-  endtask
-
-  task automatic check(bit condition, string what);
-    if (condition) passed++;
-    else fail(what);
-  endtask
-
-  function automatic int unsigned rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int unsigned below(int unsigned limit);
-    return rand32() % limit;
+  function automatic string where();
+    return phase;
   endfunction
 
   // ===========================================================================
@@ -1297,8 +1279,7 @@ module tb_regs_control #(
   // Sequence
   // ===========================================================================
   initial begin
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ longint'(SEED);
-    for (int k = 0; k < 4; k++) void'(rand32());
+    seed_random(64'h9E37_79B9_7F4A_7C15);
     enter_reset();
     tb_cnt_add    = '0;
     tb_sticky_set = '0;
@@ -1337,9 +1318,7 @@ module tb_regs_control #(
     test_counter_clear();
     test_random(RANDOM_CYCLES / 2);
 
-    $display("tb_regs_control: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_regs_control failed");
-    $finish;
+    finish_test("tb_regs_control");
   end
 
   initial begin

@@ -81,20 +81,9 @@ module tb_rmw #(
   always #1.302 clk = ~clk;
 
   // ---------------------------------------------------------------------------
-  // Random numbers
+  // Tallies and random numbers
   // ---------------------------------------------------------------------------
-  longint unsigned rng_state;
-
-  function automatic int unsigned rand32();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state[31:0];
-  endfunction
-
-  function automatic int unsigned below(int unsigned limit);
-    return rand32() % limit;
-  endfunction
+  `include "ao_unit_tb.svh"
 
   // ---------------------------------------------------------------------------
   // Model and results
@@ -105,15 +94,12 @@ module tb_rmw #(
   int unsigned             inc_expected = 0;
   int unsigned             sat_seen = 0;
   int unsigned             inc_seen = 0;
-  int unsigned             passed = 0;
-  int unsigned             failed = 0;
   bit          [     15:0] issued = '0;
   mode_t                   mode = MODE_RANDOM;
 
-  task automatic fail(string what);
-    failed++;
-    if (failed <= 20) $display("FAIL %0t mode %s: %s", $time, mode.name(), what);
-  endtask
+  function automatic string where();
+    return $sformatf("mode %s", mode.name());
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -274,8 +260,7 @@ module tb_rmw #(
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
-    rng_state = 64'hD1B5_4A32_D192_ED03 ^ longint'(SEED);
-    for (int k = 0; k < 4; k++) void'(rand32());
+    seed_random(64'hD1B5_4A32_D192_ED03);
     idle_inputs();
     dir_sel = 1'b0;
     repeat (3) @(negedge clk);
@@ -338,9 +323,7 @@ module tb_rmw #(
 
     $display("tb_rmw: BANK_AW %0d RAM_LATENCY %0d, %0d saturations", BANK_AW, RAM_LATENCY,
              sat_total);
-    $display("tb_rmw: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_rmw failed");
-    $finish;
+    finish_test("tb_rmw");
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit
 +incdir+rtl/include
 rtl/ao_sorter_merge_node.v
 dv/checkers/ao_sorter_merge_node_checker.sv

@@ -90,22 +90,16 @@ module tb_sorter_merge_node #(
   // ---------------------------------------------------------------------------
   // Tallies
   // ---------------------------------------------------------------------------
-  int unsigned     passed = 0;
-  int unsigned     failed = 0;
-  element_t        feed       [2] [$];
-  element_t        expected   [$];
-  int unsigned     gap_pct    [2];
+  element_t        feed      [2] [$];
+  element_t        expected  [$];
+  int unsigned     gap_pct   [2];
   int unsigned     stall_pct;
   longint unsigned emitted;
 
-  function automatic void fail(string message);
-    failed++;
-    if (failed <= 30) $display("ERROR @%0t: %s", $time, message);
-  endfunction
+  `include "ao_unit_tb.svh"
 
-  function automatic void check(bit ok, string message);
-    if (ok) passed++;
-    else fail(message);
+  function automatic string where();
+    return "tb_sorter_merge_node";
   endfunction
 
   // ===========================================================================
@@ -333,14 +327,7 @@ module tb_sorter_merge_node #(
     end
 
     $display("%0d elements merged", emitted);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed == 0 && passed != 0) begin
-      $display("TEST PASSED: tb_sorter_merge_node");
-      $finish;
-    end else begin
-      $display("TEST FAILED: tb_sorter_merge_node");
-      $fatal(1, "test failed");
-    end
+    finish_test("tb_sorter_merge_node");
   end
 
 endmodule

@@ -1,3 +1,4 @@
++incdir+dv/unit
 +incdir+rtl/include
 rtl/ao_sorter_pair.v
 dv/checkers/ao_sorter_pair_checker.sv

@@ -89,8 +89,6 @@ module tb_sorter_pair #(
   // ---------------------------------------------------------------------------
   // Tallies
   // ---------------------------------------------------------------------------
-  int unsigned                passed = 0;
-  int unsigned                failed = 0;
   expected_t                  expected   [      $];
   logic            [GI_W-1:0] groups     [      $];
   longint unsigned            pulses_want[AO_PP_W];
@@ -100,14 +98,10 @@ module tb_sorter_pair #(
   int unsigned                stall_pct;
   int unsigned                window;
 
-  function automatic void fail(string message);
-    failed++;
-    if (failed <= 30) $display("ERROR @%0t: %s", $time, message);
-  endfunction
+  `include "ao_unit_tb.svh"
 
-  function automatic void check(bit ok, string message);
-    if (ok) passed++;
-    else fail(message);
+  function automatic string where();
+    return "tb_sorter_pair";
   endfunction
 
   // ===========================================================================
@@ -507,14 +501,7 @@ module tb_sorter_pair #(
         pairs_seen, pulses_seen[AO_PP_GROUPS], pulses_seen[AO_PP_LONE],
         pulses_seen[AO_PP_MULT_DISCARD], pulses_seen[AO_PP_MULT_PAIRED],
         pulses_seen[AO_PP_OVERFLOWS], pulses_seen[AO_PP_GEOMETRY], pulses_seen[AO_PP_TOF]);
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed == 0 && passed != 0) begin
-      $display("TEST PASSED: tb_sorter_pair");
-      $finish;
-    end else begin
-      $display("TEST FAILED: tb_sorter_pair");
-      $fatal(1, "test failed");
-    end
+    finish_test("tb_sorter_pair");
   end
 
 endmodule
