@@ -24,3 +24,4 @@ rtl/ao_control.v
 rtl/include/ao_defs.vh rtl/include/ao_defs.vh
 rtl/include/ao_size_formal.vh rtl/include/ao_size_formal.vh
 dv/formal/control/ao_control_formal.sv
+dv/formal/ao_formal_start.svh

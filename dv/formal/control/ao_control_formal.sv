@@ -130,15 +130,7 @@ module ao_control_formal #(
   // ---------------------------------------------------------------------------
   // Start in reset
   // ---------------------------------------------------------------------------
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
-
-  wire              checking = started && rst_n;
+  `include "ao_formal_start.svh"
 
   // ---------------------------------------------------------------------------
   // Idle history

@@ -171,13 +171,7 @@ module ao_floor_formal (
   // ---------------------------------------------------------------------------
   // Start in reset
   // ---------------------------------------------------------------------------
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
+  `include "ao_formal_start.svh"
 
   // ---------------------------------------------------------------------------
   // FLOOR limit

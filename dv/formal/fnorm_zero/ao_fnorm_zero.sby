@@ -53,3 +53,4 @@ rtl/include/ao_size_formal.vh
 dv/formal/fnorm_zero/ao_fnorm_free.sv
 dv/formal/fnorm_zero/ao_fnorm_zero_formal.sv
 dv/formal/fnorm_zero/ao_floor_formal.sv
+dv/formal/ao_formal_start.svh

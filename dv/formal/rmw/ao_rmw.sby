@@ -27,3 +27,4 @@ opt -fast
 rtl/ao_ram_1r1w.v
 rtl/ao_rmw.v
 dv/formal/rmw/ao_rmw_formal.sv
+dv/formal/ao_formal_start.svh

@@ -65,15 +65,7 @@ module ao_rmw_formal #(
   // ---------------------------------------------------------------------------
   // Start in reset
   // ---------------------------------------------------------------------------
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
-
-  wire checking = started && rst_n;
+  `include "ao_formal_start.svh"
 
   // ---------------------------------------------------------------------------
   // Port ownership
@@ -82,8 +74,8 @@ module ao_rmw_formal #(
   // port takes it only after the last increment has been written.
   logic [QUIET_W-1:0] quiet;
 
-  wire [BANK_AW-1:0] inc_addr = arb_bank_payload[0+:BANK_AW];
-  wire [ACC_W-1:0] inc_value = arb_bank_payload[BANK_AW+:ACC_W];
+  wire  [BANK_AW-1:0] inc_addr = arb_bank_payload[0+:BANK_AW];
+  wire  [  ACC_W-1:0] inc_value = arb_bank_payload[BANK_AW+:ACC_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) quiet <= QUIET_W'(QUIET_MIN);

@@ -28,3 +28,4 @@ rtl/ao_crc8.v
 rtl/ao_screen.v
 rtl/include/ao_defs.vh rtl/include/ao_defs.vh
 dv/formal/screen/ao_screen_formal.sv
+dv/formal/ao_formal_start.svh

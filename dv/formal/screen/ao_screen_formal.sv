@@ -90,24 +90,16 @@ module ao_screen_formal #(
       .scr_busy           (scr_busy)
   );
 
-  wire                take = s_axis_event_tvalid && s_axis_event_tready;
-  wire                pop = scr_valid && set_ready;
-  wire  [COUNT_W-1:0] out_count = u_dut.scr_out_count;
-  wire  [        1:0] out_rd_ptr = u_dut.scr_out_rd_ptr;
-  wire                push_s2 = u_dut.scr_push_s2;
+  wire               take = s_axis_event_tvalid && s_axis_event_tready;
+  wire               pop = scr_valid && set_ready;
+  wire [COUNT_W-1:0] out_count = u_dut.scr_out_count;
+  wire [        1:0] out_rd_ptr = u_dut.scr_out_rd_ptr;
+  wire               push_s2 = u_dut.scr_push_s2;
 
   // ---------------------------------------------------------------------------
   // Start in reset
   // ---------------------------------------------------------------------------
-  logic               started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
-
-  wire        checking = started && rst_n;
+  `include "ao_formal_start.svh"
 
   // ---------------------------------------------------------------------------
   // Outcome of the word counted this cycle

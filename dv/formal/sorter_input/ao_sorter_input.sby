@@ -24,3 +24,4 @@ rtl/ao_crc8.v
 rtl/ao_sorter_input.v
 rtl/include/ao_sorter_defs.vh rtl/include/ao_sorter_defs.vh
 dv/formal/sorter_input/ao_sorter_input_formal.sv
+dv/formal/ao_formal_start.svh

@@ -74,21 +74,15 @@ module ao_sorter_input_formal (
   // ---------------------------------------------------------------------------
   // Start in reset
   // ---------------------------------------------------------------------------
-  logic started = 1'b0;
-  logic released = 1'b0;
+  `include "ao_formal_start.svh"
 
-  always_ff @(posedge clk) started <= 1'b1;
+  logic released = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) released <= 1'b0;
     else released <= 1'b1;
   end
 
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
-
-  wire checking = started && rst_n;
   wire take = s_axis_tvalid && s_axis_tready;
   wire deliver = in_valid && in_ready;
   wire [CLASSES-1:0] word_class = in_count[CLASSES-1:0];
@@ -119,8 +113,9 @@ module ao_sorter_input_formal (
 
   always_comb begin
     if (checking) begin
-      if (take_line[2]) assert ((word_class != '0) && ((word_class & (word_class - 1'b1)) == '0));
-      else assert (word_class == '0);
+      if (take_line[2])
+        assert ((word_class != '0) && ((word_class & (word_class - 1'b1)) == '0));
+        else assert (word_class == '0);
       if (in_count[AO_CI_RESYNCS]) assert (in_count[AO_CI_ORDER]);
       assert ((word_class[AO_CI_SINGLES] || word_class[AO_CI_TIME_WORDS]) == push_line);
       assert (valid_s1 == take_line[0]);
@@ -215,7 +210,7 @@ module ao_sorter_input_formal (
 
   always_comb begin
     if (checking && tracked_passed)
-      assert (buffer_entry[2'(out_rd_ptr + 2'(tracked_place - delivered))] == tracked_elem);
+      assert (buffer_entry[2'(out_rd_ptr+2'(tracked_place-delivered))] == tracked_elem);
   end
 
   // ---------------------------------------------------------------------------

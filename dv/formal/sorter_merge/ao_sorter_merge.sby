@@ -36,3 +36,4 @@ rtl/ao_sorter_merge.v
 rtl/include/ao_sorter_defs.vh rtl/include/ao_sorter_defs.vh
 dv/formal/sorter_merge/ao_sorter_merge_formal.sv
 dv/formal/sorter_merge/ao_sorter_merge_tree_formal.sv
+dv/formal/ao_formal_start.svh

@@ -78,12 +78,14 @@ module ao_sorter_merge_formal #(
   wire end_held = (out_valid[0] && is_end(out_head)) || (out_valid[1] && is_end(out_next));
   wire [AO_ME_W-1:0] body_mem_left[2];
   wire [AO_ME_W-1:0] body_mem_right[2];
-  wire [1:0] body_rd_ptr = {u_dut.g_node[1].u_node.g_side[1].body_rd_ptr,
-                            u_dut.g_node[1].u_node.g_side[0].body_rd_ptr};
-  wire [1:0] body_wr_ptr = {u_dut.g_node[1].u_node.g_side[1].body_wr_ptr,
-                            u_dut.g_node[1].u_node.g_side[0].body_wr_ptr};
-  assign body_mem_left[0] = u_dut.g_node[1].u_node.g_side[0].body_mem[0];
-  assign body_mem_left[1] = u_dut.g_node[1].u_node.g_side[0].body_mem[1];
+  wire [1:0] body_rd_ptr = {
+    u_dut.g_node[1].u_node.g_side[1].body_rd_ptr, u_dut.g_node[1].u_node.g_side[0].body_rd_ptr
+  };
+  wire [1:0] body_wr_ptr = {
+    u_dut.g_node[1].u_node.g_side[1].body_wr_ptr, u_dut.g_node[1].u_node.g_side[0].body_wr_ptr
+  };
+  assign body_mem_left[0]  = u_dut.g_node[1].u_node.g_side[0].body_mem[0];
+  assign body_mem_left[1]  = u_dut.g_node[1].u_node.g_side[0].body_mem[1];
   assign body_mem_right[0] = u_dut.g_node[1].u_node.g_side[1].body_mem[0];
   assign body_mem_right[1] = u_dut.g_node[1].u_node.g_side[1].body_mem[1];
 
@@ -108,15 +110,7 @@ module ao_sorter_merge_formal #(
   // ---------------------------------------------------------------------------
   // Start in reset
   // ---------------------------------------------------------------------------
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
-
-  wire checking = started && rst_n;
+  `include "ao_formal_start.svh"
 
   // ---------------------------------------------------------------------------
   // Input screens: held offers, kinds, times inside a span of 2^25
@@ -129,7 +123,7 @@ module ao_sorter_merge_formal #(
     if (!started) time_base <= base_select;
   end
 
-  logic [1:0] held_valid;
+  logic [  1:0] held_valid;
   logic [111:0] held_elem;
 
   always_ff @(posedge clk) begin
@@ -139,8 +133,8 @@ module ao_sorter_merge_formal #(
 
   wire [AO_EL_W-1:0] offer_left = in_elem[0+:AO_EL_W];
   wire [AO_EL_W-1:0] offer_right = in_elem[AO_EL_W+:AO_EL_W];
-  wire [TIME_W-1:0] offer_span_left = offer_left[AO_EL_TIME_LSB+:TIME_W] - time_base;
-  wire [TIME_W-1:0] offer_span_right = offer_right[AO_EL_TIME_LSB+:TIME_W] - time_base;
+  wire [ TIME_W-1:0] offer_span_left = offer_left[AO_EL_TIME_LSB+:TIME_W] - time_base;
+  wire [ TIME_W-1:0] offer_span_right = offer_right[AO_EL_TIME_LSB+:TIME_W] - time_base;
 
   always_comb begin
     if (started && rst_n && held_valid[0]) begin
@@ -323,10 +317,12 @@ module ao_sorter_merge_formal #(
 
   generate
     for (side = 0; side < INPUTS; side++) begin : g_balance
-      wire out_head_side = out_valid[0] && !is_end(out_head) &&
-          (out_head[AO_ME_INPUT_LSB+:AO_SO_INPUT_W] == side);
-      wire out_next_side = out_valid[1] && !is_end(out_next) &&
-          (out_next[AO_ME_INPUT_LSB+:AO_SO_INPUT_W] == side);
+      wire out_head_side = out_valid[0] && !is_end(
+          out_head
+      ) && (out_head[AO_ME_INPUT_LSB+:AO_SO_INPUT_W] == side);
+      wire out_next_side = out_valid[1] && !is_end(
+          out_next
+      ) && (out_next[AO_ME_INPUT_LSB+:AO_SO_INPUT_W] == side);
       wire pop_side = pop && !is_end(mg_elem) && (mg_elem[AO_ME_INPUT_LSB+:AO_SO_INPUT_W] == side);
 
       logic [COUNT_W-1:0] delivered;
@@ -349,8 +345,8 @@ module ao_sorter_merge_formal #(
       end
 
       assign delivered_all[side*COUNT_W+:COUNT_W] = delivered;
-      assign emitted_all[side*COUNT_W+:COUNT_W] = emitted;
-      assign dropped_all[side*COUNT_W+:COUNT_W] = dropped;
+      assign emitted_all[side*COUNT_W+:COUNT_W]   = emitted;
+      assign dropped_all[side*COUNT_W+:COUNT_W]   = dropped;
 
       always_comb begin
         if (checking) begin
@@ -428,10 +424,12 @@ module ao_sorter_merge_formal #(
         tracked         <= 1'b0;
         tracked_emitted <= 1'b0;
       end
-      left_sides   <= {left_sides[COUNT_W+:COUNT_W] + COUNT_W'(node_pop[1]),
-                       left_sides[0+:COUNT_W] + COUNT_W'(node_pop[0])};
-      pushed_out   <= pushed_out + out_push;
-      popped_out   <= popped_out + pop;
+      left_sides <= {
+        left_sides[COUNT_W+:COUNT_W] + COUNT_W'(node_pop[1]),
+        left_sides[0+:COUNT_W] + COUNT_W'(node_pop[0])
+      };
+      pushed_out <= pushed_out + out_push;
+      popped_out <= popped_out + pop;
     end
   end
 
@@ -440,8 +438,8 @@ module ao_sorter_merge_formal #(
       if (track_leaves) begin
         assert ((tracked_side ? head_right : head_left) == {tracked_side == 1'b1 ?
             3'd1 : 3'd0, tracked_elem});
-        if (!node_late[tracked_side]) assert (node_emit && (node_elem == (tracked_side ?
-            head_right : head_left)));
+        if (!node_late[tracked_side])
+          assert (node_emit && (node_elem == (tracked_side ? head_right : head_left)));
       end
       if (tracked_emitted && pop && (popped_out == tracked_out_place))
         assert (mg_elem == {2'b0, tracked_side, tracked_elem});
@@ -518,19 +516,21 @@ module ao_sorter_merge_formal #(
         assert (not_earlier(body_first_right[TIME_W-1:0], head_right[TIME_W-1:0]));
       if (body_right == 2)
         assert (not_earlier(body_second_right[TIME_W-1:0], body_first_right[TIME_W-1:0]));
-      if (head_valid[0])
-        assert (sent_valid[0] && newest_left[TIME_W-1:0] == sent_times[0+:TIME_W]);
+      if (head_valid[0]) assert (sent_valid[0] && newest_left[TIME_W-1:0] == sent_times[0+:TIME_W]);
       if (head_valid[1])
         assert (sent_valid[1] && newest_right[TIME_W-1:0] == sent_times[TIME_W+:TIME_W]);
       if (own_valid) begin
         assert (sent_valid[own_key[0]]);
-        assert (!below({own_key[0] ? sent_times[TIME_W+:TIME_W] : sent_times[0+:TIME_W],
-            2'b00, own_key[0]}, own_key));
+        assert (!below(
+            {
+              own_key[0] ? sent_times[TIME_W+:TIME_W] : sent_times[0+:TIME_W], 2'b00, own_key[0]
+            },
+            own_key
+        ));
       end
       if (!cfg_flush) begin
         if (own_valid) assert (sent_valid == 2'b11);
-        if (sent_valid[0] && own_valid)
-          assert (!below({sent_times[0+:TIME_W], 3'd0}, own_key));
+        if (sent_valid[0] && own_valid) assert (!below({sent_times[0+:TIME_W], 3'd0}, own_key));
         if (sent_valid[1] && own_valid)
           assert (!below({sent_times[TIME_W+:TIME_W], 3'd1}, own_key));
         if (taken_valid[0])
@@ -546,7 +546,9 @@ module ao_sorter_merge_formal #(
   // ---------------------------------------------------------------------------
   always_comb begin
     if (checking) begin
-      cover (pop && is_end(mg_elem) && emitted_all[0+:COUNT_W] != '0 && emitted_all[COUNT_W+:COUNT_W] != '0);
+      cover (pop && is_end(
+          mg_elem
+      ) && emitted_all[0+:COUNT_W] != '0 && emitted_all[COUNT_W+:COUNT_W] != '0);
       cover (tracked_emitted && pop && (popped_out == tracked_out_place) && tracked_side);
       cover (node_late[1] && MONOTONE == 0);
       cover (pop && last_valid && (key_of(mg_elem) == last_key));

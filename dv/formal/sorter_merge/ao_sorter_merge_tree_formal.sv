@@ -61,25 +61,18 @@ module ao_sorter_merge_tree_formal (
   // ---------------------------------------------------------------------------
   // Start in reset, span base held from the first cycle
   // ---------------------------------------------------------------------------
-  logic started = 1'b0;
-  logic [TIME_W-1:0] time_base;
+  `include "ao_formal_start.svh"
 
-  always_ff @(posedge clk) started <= 1'b1;
+  logic [TIME_W-1:0] time_base;
 
   always_ff @(posedge clk) begin
     if (!started) time_base <= base_select;
   end
 
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
-
-  wire checking = started && rst_n;
-
   // ---------------------------------------------------------------------------
   // Inputs: held offers, kinds, times inside the span; quiet marks free
   // ---------------------------------------------------------------------------
-  logic [3:0] held_valid;
+  logic [  3:0] held_valid;
   logic [223:0] held_elem;
 
   always_ff @(posedge clk) begin
