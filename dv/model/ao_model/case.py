@@ -2,9 +2,7 @@
 # case.py : case builders and the script writer
 # =============================================================================
 import copy
-import json
 import math
-import os
 
 import numpy as np
 
@@ -13,6 +11,7 @@ from . import geometry as geo
 from . import transaction as tm
 from . import words as wd
 from .projector import Projector
+from .script import ScriptWriter
 
 STATE_CODE = {"IDLE": 0, "RUN": 1, "DRAIN": 2, "SWEEP": 3, "CLEAR": 4}
 RATIO_EXPECTED = "ratio_expected.txt"
@@ -25,19 +24,18 @@ class CaseError(Exception):
 # -----------------------------------------------------------------------------
 # Session: drives the model and writes the script beside it
 # -----------------------------------------------------------------------------
-class Session:
+class Session(ScriptWriter):
     def __init__(self, desc, outdir):
         self.desc = desc
-        self.outdir = outdir
         self.size = geo.Size(desc.get("size", "pnr"))
         self.size.ram_latency = desc.get("ram_latency", self.size.ram_latency)
         self.lanes = desc.get("lanes", self.size.lanes)
         self.sens = desc.get("build", "recon") == "sens"
         self.model = tm.Model(self.size, self.lanes, self.sens)
         self.rng = np.random.default_rng(desc.get("seed", 1))
-        self.lines = ["# case %s, size %s, %d lanes, %s build"
-                      % (desc["name"], self.size.name, self.lanes,
-                         "sens" if self.sens else "recon")]
+        super().__init__(outdir, "# case %s, size %s, %d lanes, %s build"
+                         % (desc["name"], self.size.name, self.lanes,
+                            "sens" if self.sens else "recon"))
         self.files = {}
         self.summary = dict(name=desc["name"], size=self.size.name,
                             lanes=self.lanes,
@@ -54,19 +52,10 @@ class Session:
     # -------------------------------------------------------------------------
     # Files and lines
     # -------------------------------------------------------------------------
-    def emit(self, *tokens):
-        self.lines.append(" ".join(str(t) for t in tokens))
-
-    def comment(self, text):
-        self.lines.append("# " + text)
-
     def file_name(self, stem):
         count = self.files.get(stem, 0)
         self.files[stem] = count + 1
         return "%s_%d.hex" % (stem, count)
-
-    def path(self, name):
-        return os.path.join(self.outdir, name)
 
     # -------------------------------------------------------------------------
     # Registers
@@ -285,11 +274,7 @@ class Session:
         self.emit("end")
         if not self.sens:
             self.write_ratio()
-        with open(self.path("script.txt"), "w") as handle:
-            handle.write("\n".join(self.lines) + "\n")
-        with open(self.path("summary.json"), "w") as handle:
-            json.dump(self.summary, handle, indent=2, sort_keys=True)
-            handle.write("\n")
+        self.write_script(self.summary, indent=2)
 
 
 # -----------------------------------------------------------------------------
@@ -1239,7 +1224,6 @@ BUILDERS = {
 
 
 def generate(desc, outdir):
-    os.makedirs(outdir, exist_ok=True)
     session = Session(desc, outdir)
     BUILDERS[desc.get("kind", "smoke")](session, desc)
     return session

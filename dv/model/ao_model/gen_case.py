@@ -1,32 +1,20 @@
 # =============================================================================
 # gen_case.py : write a case's script and data files
 # =============================================================================
-import json
 import sys
 
 from .case import generate
+from .script import case_main
+
+
+def describe(summary):
+    return ("%s: %d words, %d accepted, %d sweeps"
+            % (summary["name"], summary["event_words"], summary["accepted"],
+               summary["sweeps"]))
 
 
 def main(argv):
-    args = argv[1:]
-    seed = None
-    if len(args) == 4 and args[2] == "--seed" and args[3].isdigit():
-        seed = int(args[3])
-        args = args[:2]
-    if len(args) != 2:
-        sys.stderr.write("usage: python3 -m ao_model.gen_case CASE.json OUTDIR "
-                         "[--seed N]\n")
-        return 2
-    with open(args[0]) as handle:
-        desc = json.load(handle)
-    if seed is not None:
-        desc["seed"] = seed
-    session = generate(desc, args[1])
-    summary = session.summary
-    print("%s: %d words, %d accepted, %d sweeps"
-          % (summary["name"], summary["event_words"], summary["accepted"],
-             summary["sweeps"]))
-    return 0
+    return case_main(argv, "ao_model.gen_case", generate, describe)
 
 
 if __name__ == "__main__":

@@ -2,11 +2,10 @@
 # session.py : motion corrector script writer beside the model
 # =============================================================================
 import copy
-import json
-import os
 
 import numpy as np
 
+from ..script import RegisterScript
 from . import fields as fd
 from .model import Motion
 
@@ -15,17 +14,17 @@ class CaseError(Exception):
     pass
 
 
-class Session:
+class Session(RegisterScript):
     """Writes the testbench script and its data files while it drives the
     model, so that every expected word and register value comes from it."""
 
+    FIELDS = fd
+
     def __init__(self, desc, outdir):
         self.desc = desc
-        self.outdir = outdir
         self.model = Motion()
         self.rng = np.random.default_rng(desc.get("seed", 1))
-        os.makedirs(outdir, exist_ok=True)
-        self.lines = ["# motion case %s" % desc["name"]]
+        super().__init__(outdir, "# motion case %s" % desc["name"])
         self.event_segments = 0
         self.pose_segments = 0
         self.expects = []
@@ -34,24 +33,8 @@ class Session:
                             words_out=0)
 
     # -------------------------------------------------------------------------
-    # Lines and files
-    # -------------------------------------------------------------------------
-    def emit(self, *tokens):
-        self.lines.append(" ".join(str(t) for t in tokens))
-
-    def comment(self, text):
-        self.lines.append("# " + text)
-
-    def path(self, name):
-        return os.path.join(self.outdir, name)
-
-    # -------------------------------------------------------------------------
     # Registers
     # -------------------------------------------------------------------------
-    @staticmethod
-    def address(reg):
-        return fd.REG[reg] if isinstance(reg, str) else reg
-
     def write(self, reg, data, expect=None, strb=0xF):
         addr = self.address(reg)
         resp = self.model.write(addr, data, strb)
@@ -60,21 +43,6 @@ class Session:
                             % (addr, data, resp, expect))
         self.emit("write", "%03x" % addr, "%08x" % (data & 0xFFFFFFFF), "%x" % strb, resp)
         return resp
-
-    def read(self, reg, mask=0xFFFFFFFF):
-        addr = self.address(reg)
-        resp, value = self.model.read(addr)
-        self.emit("read", "%03x" % addr, "%08x" % (value & mask), "%08x" % mask, resp)
-        return value
-
-    def configure(self, regs):
-        for name, value in regs.items():
-            self.write(name, value, expect=fd.OKAY)
-
-    def read_counter(self, k):
-        base = fd.COUNTER_BASE + 8 * k
-        self.read(base)
-        self.read(base + 4)
 
     def counters(self):
         self.comment("counters")
@@ -109,9 +77,7 @@ class Session:
         background, and wait_events waits until all are taken."""
         seg = self.event_segments
         self.event_segments += 1
-        with open(self.path("events_%d.hex" % seg), "w") as handle:
-            for word in words:
-                handle.write("%032x\n" % word)
+        self.write_hex("events_%d.hex" % seg, words, 32)
         self.model.feed(words, late_marks)
         self.emit("events", seg)
         self.summary["words_fed"] += len(words)
@@ -119,9 +85,7 @@ class Session:
     def pose_file(self, words):
         seg = self.pose_segments
         self.pose_segments += 1
-        with open(self.path("poses_%d.hex" % seg), "w") as handle:
-            for word in words:
-                handle.write("%064x\n" % word)
+        self.write_hex("poses_%d.hex" % seg, words, 64)
         self.summary["poses_fed"] += len(words)
         return seg
 
@@ -148,9 +112,6 @@ class Session:
         self.emit("poll", "%03x" % fd.REG["STATUS"], "%08x" % fd.STATUS_IDLE,
                   "%08x" % fd.STATUS_IDLE, limit)
 
-    def wait_cycles(self, cycles):
-        self.emit("wait_cycles", int(cycles))
-
     def stall(self, percent):
         self.emit("stall", int(percent))
 
@@ -158,12 +119,6 @@ class Session:
         if limit is None:
             limit = 20000 + 20 * (len(self.model.out) + self.summary["words_fed"])
         self.emit("expect_done", int(limit))
-
-    def run(self):
-        self.write("CTRL", fd.CTRL_RUN, expect=fd.OKAY)
-
-    def stop(self):
-        self.write("CTRL", 0, expect=fd.OKAY)
 
     def drain(self):
         """Every word taken and written, then RUN cleared on an idle block."""
@@ -192,20 +147,14 @@ class Session:
         self.close_expect()
         self.emit("end")
         for seg, words in enumerate(self.expects):
-            with open(self.path("out_%d.hex" % seg), "w") as handle:
-                for word in words:
-                    handle.write("%032x\n" % word)
-        with open(self.path("script.txt"), "w") as handle:
-            handle.write("\n".join(self.lines) + "\n")
+            self.write_hex("out_%d.hex" % seg, words, 32)
         model = self.model
         self.summary["words_out"] = len(model.out)
         self.summary["expect_lists"] = len(self.expects)
         self.summary["counters"] = {name: model.counters[k]
                                     for k, name in enumerate(fd.COUNTERS)
                                     if model.counters[k]}
-        with open(self.path("summary.json"), "w") as handle:
-            json.dump(self.summary, handle, indent=1, sort_keys=True)
-            handle.write("\n")
+        self.write_script(self.summary)
         return self
 
     def snapshot(self):

@@ -2,11 +2,10 @@
 # session.py : sorter script writer beside the model
 # =============================================================================
 import copy
-import json
-import os
 
 import numpy as np
 
+from ..script import RegisterScript
 from . import fields as fd
 from .model import Sorter
 
@@ -15,18 +14,18 @@ class CaseError(Exception):
     pass
 
 
-class Session:
+class Session(RegisterScript):
+    FIELDS = fd
+
     def __init__(self, desc, outdir):
         self.desc = desc
-        self.outdir = outdir
         self.inputs = desc.get("inputs", 4)
         self.model = Sorter(self.inputs, desc.get("mult_max", 4),
                             desc.get("opener_depth", 32))
         self.rng = np.random.default_rng(desc.get("seed", 1))
-        os.makedirs(outdir, exist_ok=True)
-        self.lines = ["# sorter case %s, INPUTS %d, MULT_MAX %d, OPENER_DEPTH %d"
-                      % (desc["name"], self.inputs, self.model.mult_max,
-                         self.model.opener_depth)]
+        super().__init__(outdir, "# sorter case %s, INPUTS %d, MULT_MAX %d, OPENER_DEPTH %d"
+                         % (desc["name"], self.inputs, self.model.mult_max,
+                            self.model.opener_depth))
         self.feeds = 0
         self.expects = []
         self.expect_start = None
@@ -38,24 +37,8 @@ class Session:
                             words_fed=0, prompt_words=0, delayed_words=0)
 
     # -------------------------------------------------------------------------
-    # Lines and files
-    # -------------------------------------------------------------------------
-    def emit(self, *tokens):
-        self.lines.append(" ".join(str(t) for t in tokens))
-
-    def comment(self, text):
-        self.lines.append("# " + text)
-
-    def path(self, name):
-        return os.path.join(self.outdir, name)
-
-    # -------------------------------------------------------------------------
     # Registers
     # -------------------------------------------------------------------------
-    @staticmethod
-    def address(reg):
-        return fd.REG[reg] if isinstance(reg, str) else reg
-
     def write(self, reg, data, expect=None, strobe=0xF):
         addr = self.address(reg)
         resp = self.model.write(addr, data, strobe)
@@ -70,25 +53,9 @@ class Session:
             self.deposited = False
         return resp
 
-    def read(self, reg, mask=0xFFFFFFFF):
-        addr = self.address(reg)
-        resp, value = self.model.read(addr)
-        self.emit("read", "%03x" % addr, "%08x" % (value & mask), "%08x" % mask,
-                  resp)
-        return value
-
     def poll(self, reg, data, mask, limit=100000):
         self.emit("poll", "%03x" % self.address(reg), "%08x" % data,
                   "%08x" % mask, limit)
-
-    def configure(self, regs):
-        for name, value in regs.items():
-            self.write(name, value, expect=fd.OKAY)
-
-    def read_counter(self, k):
-        base = fd.COUNTER_BASE + 8 * k
-        self.read(base)
-        self.read(base + 4)
 
     def counters(self, ks=None):
         self.comment("counters")
@@ -129,9 +96,7 @@ class Session:
         self.feeds += 1
         for n, words in enumerate(streams):
             if words:
-                with open(self.path("in%d_%d.hex" % (n, seg)), "w") as handle:
-                    for word in words:
-                        handle.write("%016x\n" % word)
+                self.write_hex("in%d_%d.hex" % (n, seg), words, 16)
             self.fed_words[n] += len(words)
         self.model.feed(streams)
         self.emit("feed", seg, "nogap" if nogap else "")
@@ -141,9 +106,6 @@ class Session:
 
     def wait_fed(self):
         self.emit("wait_fed")
-
-    def wait_cycles(self, cycles):
-        self.emit("wait_cycles", int(cycles))
 
     def stall(self, prompt, delayed):
         self.emit("stall", int(prompt), int(delayed))
@@ -162,12 +124,6 @@ class Session:
                                    + len(self.model.delayed_out)
                                    + sum(self.fed_words))
         self.emit("expect_done", int(limit))
-
-    def run(self):
-        self.write("CTRL", fd.CTRL_RUN, expect=fd.OKAY)
-
-    def stop(self):
-        self.write("CTRL", 0, expect=fd.OKAY)
 
     def flush(self, limit=None):
         """RUN cleared, FLUSH, every expected word received, FLUSH_DONE."""
@@ -210,15 +166,10 @@ class Session:
     def finish(self):
         self.close_expect()
         self.emit("end")
-        os.makedirs(self.outdir, exist_ok=True)
         for seg, lists in enumerate(self.expects):
             prompt, delayed = lists
             for stem, words in (("prompt", prompt), ("delayed", delayed)):
-                with open(self.path("%s_%d.hex" % (stem, seg)), "w") as handle:
-                    for word in words:
-                        handle.write("%032x\n" % word)
-        with open(self.path("script.txt"), "w") as handle:
-            handle.write("\n".join(self.lines) + "\n")
+                self.write_hex("%s_%d.hex" % (stem, seg), words, 32)
         model = self.model
         self.summary["prompt_words"] = len(model.prompt_out)
         self.summary["delayed_words"] = len(model.delayed_out)
@@ -227,6 +178,4 @@ class Session:
         self.summary["counters"] = {fd.counter_name(k): model.counters[k]
                                     for k in fd.mapped_counters(self.inputs)
                                     if model.counters[k]}
-        with open(self.path("summary.json"), "w") as handle:
-            json.dump(self.summary, handle, indent=1, sort_keys=True)
-            handle.write("\n")
+        self.write_script(self.summary)
