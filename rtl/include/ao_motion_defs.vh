@@ -157,6 +157,12 @@ localparam integer AO_MC_LATENCY           = AO_MC_SCREEN_LATENCY
                                             + AO_MC_PIPE_LATENCY
                                             + AO_MC_FIFO_LATENCY;
 
+// Arithmetic leaves
+localparam integer AO_MC_MUL_LATENCY       = 2;
+localparam integer AO_MC_RECIP_LATENCY     = 11;
+localparam integer AO_MC_SQRT_LATENCY      = 18;
+localparam integer AO_MC_CORDIC_LATENCY    = AO_MC_CORDIC_ITER;
+
 // Stage in which the endpoint unit reads the pose bank
 localparam integer AO_MC_BANK_READ_STAGE   = 27;
 

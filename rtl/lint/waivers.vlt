@@ -54,3 +54,42 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_sorter_merge_node.v" -match "*'elem'*
 // -----------------------------------------------------------------------------
 // The top includes the shared header, of which it reads a few constants.
 lint_off -rule UNUSEDPARAM -file "*rtl/ao_sorter.v"
+
+// -----------------------------------------------------------------------------
+// Motion corrector leaves: bits dropped on purpose
+// -----------------------------------------------------------------------------
+// In square mode the second operand repeats the first and is not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_mul.v" -match "*'mul_b'*"
+// Newton products keep the bits of their Q1.31 or Q2.30 quotient.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_recip.v" -match "*'check'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_recip.v" -match "*'scale'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_sqrt.v" -match "*'square'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_sqrt.v" -match "*'norm'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_sqrt.v" -match "*'scale'*"
+// The last Newton step passes a mantissa that nothing reads.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_recip.v" -match "*'m_chain'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_sqrt.v" -match "*'m_chain'*"
+// Only the even part of the leading one sets the shift, and the normalized
+// mantissa is the low 32 bits of the shifted value.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_sqrt.v" -match "*'p_s1'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_sqrt.v" -match "*'value_shifted'*"
+// The root keeps the bits below its width, which the input width bounds.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_sqrt.v" -match "*'root_shifted'*"
+
+// -----------------------------------------------------------------------------
+// Motion corrector endpoint unit
+// -----------------------------------------------------------------------------
+// Rotation leaves a residual angle that nothing reads.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'rot_z_s26'*"
+// Positions keep 29 bits of the rounded CORDIC value, the transform 29 bits
+// of its row sum, and L^2 53 bits of the square sum, which the geometry limits
+// bound.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'round_x'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'round_y'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'end_length_sq_s30'*"
+// The angle sum keeps its low 32 bits, a turn, and the start radius its
+// bits above the rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'phi_sum_s2'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'end_radius_prod'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'z_sum_s3'*"
