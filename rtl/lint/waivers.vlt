@@ -93,3 +93,18 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'end_leng
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'phi_sum_s2'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'end_radius_prod'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_endpoint.v" -match "*'z_sum_s3'*"
+
+// -----------------------------------------------------------------------------
+// Motion corrector intersect unit
+// -----------------------------------------------------------------------------
+// a, h, c and cF keep their Q21.8 bits above the rounding, which the pose
+// norm check bounds.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_a_sum_s33'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_h_sum_s33'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_c_sum_s33'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_cf_sum_s33'*"
+// Quotients, endpoints and the length shift saturate from the bits that an
+// event that is not a MISS can set.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_v_shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_w_shifted'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'shifted'*"
