@@ -108,3 +108,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_cf_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_v_shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'int_w_shifted'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_intersect.v" -match "*'shifted'*"
+
+// -----------------------------------------------------------------------------
+// Motion corrector rebin unit
+// -----------------------------------------------------------------------------
+// Vectoring leaves the scaled radius and a residual that nothing reads.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_rebin.v" -match "*'x_s87'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_rebin.v" -match "*'y_s87'*"
+// Index, ring and bin sums keep the bits above their rounding.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_rebin.v" -match "*'index_sum_s89'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_rebin.v" -match "*'reb_ring1_sum_s64'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_rebin.v" -match "*'reb_ring2_sum_s64'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_rebin.v" -match "*'reb_bin_sum_s64'*"
