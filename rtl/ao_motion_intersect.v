@@ -345,7 +345,7 @@ module ao_motion_intersect (
     if (!rst_n) begin
       int_miss_s36 <= 1'b0;
     end else begin
-      int_miss_s36 <= int_line_miss && !int_marker_s[DISC_STAGE];
+      int_miss_s36 <= int_line_miss && int_valid_s[DISC_STAGE] && !int_marker_s[DISC_STAGE];
     end
   end
 

@@ -306,7 +306,7 @@ module ao_motion_rebin (
   reg [AO_MC_PASS_W-1:0] reb_event_word;
 
   always @(*) begin
-    if (reb_marker_s[LAST-1]) begin
+    if (!reb_valid_s[LAST-1] || reb_marker_s[LAST-1]) begin
       reb_class = AO_MC_DROP_NONE;
     end else if (reb_miss_s[LAST-1]) begin
       reb_class = AO_MC_DROP_MISS;

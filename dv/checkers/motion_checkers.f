@@ -1,0 +1,4 @@
++incdir+rtl/include
+dv/checkers/ao_motion_endpoint_checker.sv
+dv/checkers/ao_motion_intersect_checker.sv
+dv/checkers/ao_motion_rebin_checker.sv
