@@ -303,3 +303,61 @@ localparam integer AO_CM_POSES_LOST     = 19;
 localparam integer AO_CM_POSES_APPLIED  = 20;
 localparam integer AO_CM_POSE_LATE      = 21;
 localparam integer AO_CM_COUNT          = 22;
+
+// -----------------------------------------------------------------------------
+// Counter pulse buses, units to registers
+// -----------------------------------------------------------------------------
+// Screen, 15 bits
+localparam integer AO_SC_WORDS          = 0;
+localparam integer AO_SC_CRC            = 1;
+localparam integer AO_SC_STALE          = 2;
+localparam integer AO_SC_FORMAT         = 3;
+localparam integer AO_SC_CRYSTAL        = 4;
+localparam integer AO_SC_RESYNCS        = 5;
+localparam integer AO_SC_TIME_MARKS     = 6;
+localparam integer AO_SC_LOST_LSB       = 7;    // WORDS_LOST amount, 8 bits
+localparam integer AO_SC_W              = 15;
+
+// Pose unit, 16 bits
+localparam integer AO_PC_RECEIVED       = 0;
+localparam integer AO_PC_ACCEPTED       = 1;
+localparam integer AO_PC_CRC            = 2;
+localparam integer AO_PC_FORMAT         = 3;
+localparam integer AO_PC_ORDER          = 4;
+localparam integer AO_PC_NORM           = 5;
+localparam integer AO_PC_APPLIED        = 6;
+localparam integer AO_PC_LATE           = 7;
+localparam integer AO_PC_LOST_LSB       = 8;    // POSES_LOST amount, 8 bits
+localparam integer AO_PC_W              = 16;
+
+// Format, 5 bits
+localparam integer AO_FC_EVENTS         = 0;
+localparam integer AO_FC_MARKERS        = 1;
+localparam integer AO_FC_MISS           = 2;
+localparam integer AO_FC_AXIAL          = 3;
+localparam integer AO_FC_TOF            = 4;
+localparam integer AO_FC_W              = 5;
+
+// -----------------------------------------------------------------------------
+// Pose buses
+// -----------------------------------------------------------------------------
+// Matrix element Mij sits at AO_MC_MAT_W * (3i + j), translation x, y, z at
+// AO_MC_TRANS_W * 0, 1, 2.
+localparam integer AO_MC_MATRIX_W       = 9 * AO_MC_MAT_W;       // 234
+localparam integer AO_MC_TRANS_BUS_W    = 3 * AO_MC_TRANS_W;     // 78
+localparam integer AO_MC_QUAT_BUS_W     = 4 * AO_MC_QUAT_W;      // w, x, y, z from the top
+
+// Pose in force: {time, w, x, y, z, tx, ty, tz}
+localparam integer AO_PF_TZ_LSB         = 0;
+localparam integer AO_PF_TY_LSB         = AO_PF_TZ_LSB + AO_MC_TRANS_W;
+localparam integer AO_PF_TX_LSB         = AO_PF_TY_LSB + AO_MC_TRANS_W;
+localparam integer AO_PF_QZ_LSB         = AO_PF_TX_LSB + AO_MC_TRANS_W;
+localparam integer AO_PF_QY_LSB         = AO_PF_QZ_LSB + AO_MC_QUAT_W;
+localparam integer AO_PF_QX_LSB         = AO_PF_QY_LSB + AO_MC_QUAT_W;
+localparam integer AO_PF_QW_LSB         = AO_PF_QX_LSB + AO_MC_QUAT_W;
+localparam integer AO_PF_TIME_LSB       = AO_PF_QW_LSB + AO_MC_QUAT_W;
+localparam integer AO_PF_W              = AO_PF_TIME_LSB + AO_MC_TIME_W;  // 222
+
+// Identity pose
+localparam [AO_MC_QUAT_W-1:0] AO_MC_QUAT_ONE = 24'h40_0000;       // 1.0 in Q1.22
+localparam [AO_MC_MAT_W-1:0]  AO_MC_MAT_ONE  = 26'h100_0000;      // 1.0 in Q1.24
