@@ -54,3 +54,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_sorter_merge_node.v" -match "*'elem'*
 // -----------------------------------------------------------------------------
 // The top includes the shared header, of which it reads a few constants.
 lint_off -rule UNUSEDPARAM -file "*rtl/ao_sorter.v"
+
+// -----------------------------------------------------------------------------
+// Motion corrector pose matrix: bits dropped on purpose
+// -----------------------------------------------------------------------------
+// Each element keeps bits 45:20 of its rounded Q.44 value, the Q1.24 result.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_pose_matrix.v" -match "*'exact'*"
