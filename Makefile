@@ -60,6 +60,8 @@ lint:
 	$(foreach b,$(BUILDS),$(SLANG_LINT) -f rtl/$(b).f --top ao_$(b) &&) true
 	$(foreach n,$(SORTER_INPUTS),$(VERILATOR_LINT) -f rtl/sorter.f --top-module ao_sorter -GINPUTS=$(n) &&) true
 	$(foreach n,$(SORTER_INPUTS),$(SLANG_LINT) -f rtl/sorter.f --top ao_sorter -G INPUTS=$(n) &&) true
+	$(VERILATOR_LINT) -f rtl/motion.f --top-module ao_motion
+	$(SLANG_LINT) -f rtl/motion.f --top ao_motion
 
 # -----------------------------------------------------------------------------
 # Elaboration: no latch, loop, undriven or multiply driven net
@@ -67,6 +69,7 @@ lint:
 elab:
 	$(foreach b,$(BUILDS),$(call elab_top,ao_$(b),rtl/$(b).f) &&) true
 	$(call elab_top,ao_sorter,rtl/sorter.f)
+	$(call elab_top,ao_motion,rtl/motion.f)
 
 # -----------------------------------------------------------------------------
 # Tests
