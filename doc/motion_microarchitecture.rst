@@ -106,9 +106,11 @@ unsigned as stated, in millimetres unless given otherwise.
    scr_mark_time        48     time of the waiting mark                     to pose
    pose_mark_done       1      the mark may leave, for one cycle            to screen
    pose_bank            1      bank in force for the words behind the mark  to screen
-   scr_issue_bank       1      bank of the word leaving the screen          to pose
-   scr_issue            1      a word leaves the screen (count raise)       to pose
    ==================== ====== ============================================ =============
+
+The pose unit also takes scr_valid and scr_bank of section 3.1 and raises
+the word count of that bank for every word that leaves the screen, markers
+included.
 
 3.3 Pose unit to endpoint
 -------------------------
@@ -193,11 +195,14 @@ that each word names.
 3.8 Registers
 -------------
 
-``ao_motion_regs`` sends the configuration registers of section 9 of the
-specification to every unit in their register formats, and RUN, RESYNC and
-POSE_CLEAR as levels and one-cycle pulses. It receives one pulse a cycle for
-each counter of section 10, the STICKY set pulses, the STATUS fields and the
-pose in force, listed below.
+``ao_motion_regs`` sends the configuration registers of section 10.1 of the
+specification to every unit in their register formats, RUN as a level
+(reg_run), and RESYNC and POSE_CLEAR as one-cycle pulses (reg_resync,
+reg_pose_clear) in the cycle of the CTRL write. The screen takes
+reg_ring_count, reg_crystals and reg_resync_length, and the pose unit takes
+reg_pose_wait and reg_norm_tol. The registers receive the signals below. The
+bit of each counter on the pulse buses is given by the AO_SC_, AO_PC_ and
+AO_FC_ localparams of ``rtl/include/ao_motion_defs.vh``.
 
 .. table:: Units to ao_motion_regs
 
@@ -212,8 +217,13 @@ pose in force, listed below.
    scr_idle             1      nothing in the screen                        screen
    pose_idle            1      no mark waits, intake pipeline empty         pose
    fmt_idle             1      nothing between stage 0 and the output       format
+   scr_mark_valid       1      a time mark waits (STATUS.WAITING)           screen
+   scr_mark_time        48     time of the last accepted mark (MARK_TIME)   screen
+   scr_seeded           1      seeded flag of the event stream              screen
+   pose_seeded          1      seeded flag of the pose stream               pose
+   pose_bank            1      bank in force (STATUS.BANK)                  pose
    pose_in_force        222    time 48, quaternion 4 x 24, translation      pose
-                               3 x 26
+                               3 x 26, time in the top bits
    pose_level           4      entries in the pose queue                    pose
    ==================== ====== ============================================ =============
 
@@ -392,4 +402,164 @@ and the model rely on them as stated.
    widths past the limits           a keeps 29 bits and P' keeps 29 bits without
                                     saturation, which the pose norm check and the
                                     geometry limits of section 5 bound
+   ================================ =====================================================
+
+5 Control Units
+===============
+
+The screen, the pose unit, the output unit and the registers hold all the
+control state of the block. Their valid bits, pointers, counts and states are
+reset, and their data registers are not.
+
+5.1 Screen
+----------
+
+The screen has two stages. The first holds the word taken on the input and
+makes every check of sections 4.1 and 4.2 of the specification in that cycle,
+so the sequence state is updated in order with no forwarding. The second is
+stage 0 of the pipeline and issues the accepted word.
+
+.. table:: Screen stages
+
+   ========== =================================================================
+   Stage      Work
+   ========== =================================================================
+   1          CRC-8, kind and code, crystal range, sequence rules, reject
+              class, counter pulses, MARK_TIME load of an accepted time mark
+   0          accepted word issued, or a time mark held until pose_mark_done
+   ========== =================================================================
+
+A time mark in stage 0 raises scr_mark_valid and is issued in the cycle of
+pose_mark_done, with the bank in force before the mark. While it waits,
+s_axis_event_tready is low and a word already in stage 1 waits there. A mark
+that needs no pose costs the stream one cycle.
+
+The screen keeps the issue credit: the number of output FIFO entries that no
+word has claimed. A transfer claims one, a word rejected in stage 1 returns
+its own at once, and fmt_credit returns the entries of words read from the
+FIFO or dropped. s_axis_event_tready is high only while RUN is one, the
+credit is above zero, no mark waits and the reset has been released for at
+least one cycle. The invariant below holds in every cycle and is asserted by
+the block checker.
+
+   credit + words in stages 1 and 0 + words between stage 0 and the FIFO
+   write + FIFO entries + fmt_credit = 128
+
+5.2 Pose unit
+-------------
+
+A pose is taken at most once in four cycles and only while the queue has room
+for it and for every pose in the intake stages, so a pose that passes its
+checks always finds a free entry. The decision is made in stage 5 and the
+entry is written at the end of stage 7, which puts it in the queue 8 cycles
+after the transfer. The products of the matrix are split into a 24 x 13 and
+a 24 x 12 multiply in stage 1 and summed in stage 2 (``ao_motion_pose_matrix``).
+
+.. table:: Pose intake stages
+
+   ========== =================================================================
+   Stage      Work
+   ========== =================================================================
+   1          word register, CRC-8, kind, split products of w, x, y and z
+   2          products joined
+   3          pair sums of the norm and of the nine elements
+   4          norm, elements rounded to Q1.24
+   5          sequence rules, ORDER and NORM checks, counter pulses
+   6, 7       accepted pose delayed, queue write at the end of stage 7
+   ========== =================================================================
+
+The queue is a flop array of 8 entries, each holding the time, quaternion,
+translation and matrix of one pose, and the selection reads its head. The
+selection runs in the states below.
+
+.. table:: Selection states
+
+   ========== =================================================================
+   State      Action
+   ========== =================================================================
+   IDLE       waits for scr_mark_valid and runs the first selection cycle in
+              the cycle it rises
+   SCAN       pops a head not later than the mark time into the candidate,
+              ends on a later head or once the queue has been empty for
+              POSE_WAIT cycles of the selection
+   BANK       waits until the other bank counts no word, then writes it with
+              the candidate and flips pose_bank
+   DONE       raises pose_mark_done for one cycle and loads the pose in force
+   ========== =================================================================
+
+A selection that ends with a candidate and an other bank that is already free
+writes the bank in its last cycle and goes to DONE directly. Each bank has a
+5-bit count of the words in stages 1 to 27, raised by scr_valid and lowered
+by end_bank_release. The screen issues no word while a mark waits, so a count
+read as zero cannot be raised before the write.
+
+A mark reaches DONE at most POSE_WAIT + P + 29 cycles after scr_mark_valid
+rises, with P the number of poses popped for it. The bound is asserted with
+one cycle of margin.
+
+5.3 Output unit
+---------------
+
+The output unit writes each word to the FIFO two cycles after it leaves the
+rebin unit, and a dropped event ends in the same stage.
+
+.. table:: Output stages
+
+   ========== =================================================================
+   Stage      Work
+   ========== =================================================================
+   90         drop decision, output sequence count of a written word
+   91         CRC-8 over bits 127:8
+   92         FIFO write, or drop pulse and credit return
+   93         FIFO read issued while the read register is free or taken
+   94         word presented on m_axis_event from the RAM read register
+   ========== =================================================================
+
+The FIFO is ``ao_ram_1r1w`` of 128 words with a read latency of one. Its read
+register holds the word presented on the output until the transfer, and the
+next read is issued in the cycle of the transfer, so a stalled output holds
+129 words before the input closes. A read and a drop return their entries
+through fmt_credit one cycle later. The unit counts the words between stage 0
+and stage 92 for fmt_idle.
+
+5.4 Registers
+-------------
+
+The registers use ``ao_axil_slave`` with a read latency of one and follow the
+counter and latch scheme of the sorter. Every counter adds its amount in one
+cycle and saturates, so WORDS_LOST and POSES_LOST add up to 255 at once. irq
+is a flop loaded with the next STICKY and IRQ_ENABLE values, so it follows
+them without a cycle of delay. The block is idle when scr_idle, pose_idle and
+fmt_idle are all high, and each of them is low while a counter pulse of its
+unit is still in its register, so the counters balance whenever the block is
+idle.
+
+5.5 Control choices
+-------------------
+
+The specification leaves the points below to the design, and the block
+behaves as stated.
+
+.. table:: Control choices
+
+   ================================ =====================================================
+   Point                            Choice
+   ================================ =====================================================
+   cycles of the pose wait          POSE_WAIT counts the cycles of one selection in
+                                    which the queue is empty, summed over the
+                                    selection, so a pose that arrives and is popped
+                                    does not restart the count
+   pose input after the selection   with RUN at zero the pose input closes once the
+                                    selection ends, also while the mark still waits
+                                    for its bank (section 8.6 of the specification)
+   words behind a waiting mark      no word is taken while a mark waits, and one word
+                                    taken before the mark was checked waits in stage 1
+   counter points                   WORDS_RECEIVED at the transfer, screen classes in
+                                    stage 1, MISS, AXIAL and TOF in stage 92,
+                                    EVENTS_WRITTEN and MARKERS_WRITTEN at the output
+                                    transfer, pose classes in intake stage 5,
+                                    POSES_APPLIED and the pose registers when the mark
+                                    leaves, POSE_LATE when the selection ends
+   bank of a waiting mark           a time mark carries the bank in force before it,
+                                    and the words behind it carry the new bank
    ================================ =====================================================
