@@ -56,6 +56,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_sorter_merge_node.v" -match "*'elem'*
 lint_off -rule UNUSEDPARAM -file "*rtl/ao_sorter.v"
 
 // -----------------------------------------------------------------------------
+// Motion corrector pose matrix: bits dropped on purpose
+// -----------------------------------------------------------------------------
+// Each element keeps bits 45:20 of its rounded Q.44 value, the Q1.24 result.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ao_motion_pose_matrix.v" -match "*'exact'*"
+
+// -----------------------------------------------------------------------------
 // Motion corrector leaves: bits dropped on purpose
 // -----------------------------------------------------------------------------
 // In square mode the second operand repeats the first and is not read.
