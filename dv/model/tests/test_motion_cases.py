@@ -9,8 +9,16 @@ import pytest
 
 from ao_model.motion.cases import generate
 
-CASES = sorted(glob.glob(os.path.join(os.path.dirname(__file__), "..", "..", "tests",
-                                      "cases", "motion_*.json")))
+
+def _is_unit_case(path):
+    with open(path) as handle:
+        return "unit" in json.load(handle)
+
+
+# Unit bench cases have their own writer and test
+CASES = sorted(path for path in glob.glob(os.path.join(
+    os.path.dirname(__file__), "..", "..", "tests", "cases", "motion_*.json"))
+    if not _is_unit_case(path))
 
 
 @pytest.mark.parametrize("path", CASES, ids=[os.path.basename(p) for p in CASES])
