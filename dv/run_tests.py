@@ -15,7 +15,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
 SORTER_FILES = ["rtl/sorter.f", "dv/checkers/sorter_checkers.f", "dv/sorter/tb_sorter.f"]
-CASE_KINDS = {"case": "ao_model.gen_case", "sorter": "ao_model.sorter.gen_case"}
+CASE_KINDS = {"case": "ao_model.gen_case", "sorter": "ao_model.sorter.gen_case",
+              "motion_unit": "ao_model.motion.gen_unit"}
 SENS_FILES = "rtl/sens.f"
 MACRO_FILES = ["dv/macros/ao_regfile_model.v", "dv/macros/fakeregfile_128x64.v",
                "dv/macros/fakeregfile_64x64.v", "dv/macros/fakeregfile_32x46.v"]
@@ -55,6 +56,22 @@ def run_model(*args):
         cwd=ROOT, env=env, capture_output=True, text=True, timeout=TIMEOUT_S)
 
 
+def case_kind(test):
+    """Key in CASE_KINDS of the writer of the test's case, or None. A unit
+    bench names its writer with gen=."""
+    if test["kind"] in CASE_KINDS:
+        return test["kind"]
+    return test.get("gen")
+
+
+def case_plusarg(test, build):
+    """A unit bench reads the files of its case folder, the others a script."""
+    folder = case_dir(build, test["case"])
+    if test["kind"] == "unit":
+        return "+case=" + folder
+    return "+case=" + os.path.join(folder, "script.txt")
+
+
 def generate_case(name, build, source, seed, kind="case"):
     out = case_dir(build, name)
     source = os.path.join(ROOT, "dv", "tests", "cases", source + ".json")
@@ -70,7 +87,7 @@ def seeded(test, seed):
     """A copy of a test on another seed, with its case written on that seed."""
     name = "%s.seed%d" % (test["name"], seed)
     copy = dict(test, name=name, seed=str(seed))
-    if test["kind"] in CASE_KINDS:
+    if case_kind(test):
         copy.update(case="%s.seed%d" % (test["case"], seed),
                     source=test["case"], case_seed=seed)
     return copy
@@ -129,18 +146,19 @@ def command(test, build):
         files = SORTER_FILES
         top = "tb_sorter"
         dut = "ao_sorter"
-        plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
-                                                "script.txt"))
+        plusargs.append(case_plusarg(test, build))
         plusargs.append("+seed=" + test.get("seed", "1"))
     elif test["kind"] == "case":
         files = top_files(defines, test.get("perf") == "yes")
         top = "tb_top"
-        plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
-                                                "script.txt"))
+        plusargs.append(case_plusarg(test, build))
         plusargs.append("+ratio_log=" + ratio_log(test, build))
     else:
         files = test["files"].split(",")
         top = test["top"]
+        dut = test.get("dut", dut)
+        if case_kind(test):
+            plusargs.append(case_plusarg(test, build))
     if test.get("init") == "random":
         init = os.environ.get("SIM_RANDOM_INIT")
         if not init:
@@ -209,8 +227,8 @@ def main():
     known = {row[0] for row in read_table(os.path.join(ROOT, args.known))}
 
     cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"),
-                         t["kind"])
-             for t in tests if t["kind"] in CASE_KINDS}
+                         case_kind(t))
+             for t in tests if case_kind(t)}
 
     def write(name):
         try:

@@ -104,9 +104,8 @@ def run(test, binary, out):
         os.remove(data)
     seed = test.get("seed", "1")
     cmd = [binary] + [p for p in test.get("plusargs", "").split(",") if p]
-    if test["kind"] in run_tests.CASE_KINDS:
-        case_dir = run_tests.case_dir(out, test["case"])
-        cmd.append("+case=" + os.path.join(case_dir, "script.txt"))
+    if run_tests.case_kind(test):
+        cmd.append(run_tests.case_plusarg(test, out))
         if test["kind"] == "case":
             cmd.append("+ratio_log=" + run_tests.ratio_log(test, out))
         cmd.append("+seed=" + seed)
@@ -351,8 +350,8 @@ def main():
     # -------------------------------------------------------------------------
     if not args.report_only:
         cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"),
-                             t["kind"])
-                 for t in tests if t["kind"] in run_tests.CASE_KINDS}
+                             run_tests.case_kind(t))
+                 for t in tests if run_tests.case_kind(t)}
 
         def write(name):
             try:
