@@ -188,4 +188,7 @@ known issue and does not fail ``make test``.
         timing                                        timing (``-nospecify``). Counter deposits land in the
                                                       gate-level shell, so ``sorter_counters`` can't pass on a
                                                       netlist.
+   18   Motion intersection and re-binning unit       ``unit_motion_intersect*`` and ``unit_motion_rebin*``
+        testbenches fail                              fail to build until ``ao_motion_intersect`` and
+                                                      ``ao_motion_rebin`` are in the design.
    ==== ============================================= ==========================================================

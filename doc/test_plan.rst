@@ -721,3 +721,49 @@ No bin was missed and none is excluded. With the 37 bins of the sorter
 (section 8), the CI run hit 169 of 169. The whole suite, kernel and sorter
 together, was not run through ``make coverage`` after the sorter rows were
 added.
+
+9 Motion Corrector
+==================
+
+9.1 Unit Testbenches
+--------------------
+
+The intersection and re-binning units are the hardest of the motion
+corrector, so each has a testbench of its own (Anchoveta-OSEM Top
+Testbench, section 6). The expected values come from the step functions of
+the model, which are checked to the bit against the model's whole-event path.
+Every case holds a directed part, the same on every seed, and 4,000 random
+words. Words arrive back to back with bubbles between some, markers sit
+between events, and each case resets the unit twice in mid-stream with a word
+in the first cycle after the release. The rows are listed below.
+
+.. table:: Motion unit suite
+
+   ============================== ===========================================================
+   Test                           Stimulus and checks
+   ============================== ===========================================================
+   unit_motion_intersect          lines through the axis, at FOV_RADIUS and one unit inside
+                                  and outside it at several angles, lines that miss the
+                                  cylinder, a one unit below, at and above 4096 mm^2, lines
+                                  with a of zero, 45-degree and axis-parallel lines, crystal
+                                  pairs under the identity pose, saturated P1 and P2, L^2 of
+                                  zero and at its largest, the offset saturated in both
+                                  signs, FOV_RADIUS at and past RADIUS (D of zero and below),
+                                  the largest and a small RADIUS; random crystal pairs under
+                                  random poses and random lines within reach, four
+                                  geometries, seed 1
+   unit_motion_intersect_s2_xinit the same on seed 2, from a random start state
+   unit_motion_rebin              the in-ring index on both sides of the boundaries at index
+                                  0, 1 and N - 1, rings on both sides of the first and last,
+                                  bins on both sides of TOF_LIMIT in both signs, saturated
+                                  z and offset, AXIAL before TOF, the axes, every quadrant
+                                  and points near the origin in the CORDIC vectoring, MISS
+                                  passed on, under five geometries (N of 1, 7, 1000 and
+                                  1024, nonzero PHI0, TOF_LIMIT of 0 and 1); random points
+                                  on and off the cylinder and the step results of moved
+                                  crystal pairs, four geometries, seed 1
+   unit_motion_rebin_s2_xinit     the same on seed 2, from a random start state
+   ============================== ===========================================================
+
+The two units are not yet in the design, so the four rows fail to build and
+are listed as known issues.

@@ -553,3 +553,106 @@ CRYSTALS_PER_RING, NEAR_MIN, RING_DIFF_MAX, TOF_RECIP and DELAY, and changes
 them only while the unit is idle. Every pair item is compared in the fields
 that its kind defines, and the counter pulses of each class are summed and
 compared at the end of every phase.
+
+6 Motion Corrector Unit Testbenches
+===================================
+
+6.1 Structure
+-------------
+
+The intersection unit ``ao_motion_intersect`` and the re-binning unit
+``ao_motion_rebin`` have testbenches of their own in
+``dv/unit/motion_intersect`` and ``dv/unit/motion_rebin``. Each drives the
+unit's boundary signals of the Motion Corrector Microarchitecture (sections
+3.4 to 3.6) and its configuration registers, and replays a case written by
+the model (Anchoveta-OSEM Reference Model, section 7.4). The expected values
+come from the model's step functions alone.
+
+A word is driven for one cycle at a falling edge. Words follow each other
+in consecutive cycles unless the case puts bubbles between them, and the
+testbench compares the outputs at every falling edge. The output of a word
+must be valid exactly AO_MC_INTERSECT_LATENCY (32) or AO_MC_REBIN_LATENCY
+(28) cycles after its input, and valid must be low in every cycle in which no
+word is due. The fields compared are listed below.
+
+.. table:: Fields compared
+
+   ============ ======================= ==========================================
+   Unit         Word                    Fields
+   ============ ======================= ==========================================
+   intersect    marker                  int_marker, int_word
+   intersect    event dropped as MISS   int_marker, int_miss, int_word
+   intersect    other event             int_marker, int_miss, int_word, P1, P2
+                                        and int_offset
+   rebin        marker                  reb_marker, reb_word
+   rebin        dropped event           reb_marker, reb_drop
+   rebin        written event           reb_marker, reb_drop, reb_word with the
+                                        new crystal pair and TOF bin
+   ============ ======================= ==========================================
+
+The endpoints, length and MISS flag of a marker are random, because a marker
+does no arithmetic. The registers change only after the unit has drained,
+and the next word follows 32 cycles later, because in the block a word needs
+longer than that to reach either unit after a register write.
+
+A reset drops the words in flight. Valid must stay low while reset is
+asserted and until the first word driven after it is due. The case drives a
+word in the first cycle after each release.
+
+6.2 Case files
+--------------
+
+The case folder holds ``stimulus.txt`` and ``expected.txt``. Each stimulus
+line is one command, listed below, with numbers in hex without a prefix
+except cycle counts, which are decimal. Signed values are written in two's
+complement at the width of their port.
+
+.. table:: Unit stimulus commands
+
+   ========= ==========================================================
+   Command   Action
+   ========= ==========================================================
+   ``g ...`` registers of the unit, then 32 idle cycles
+   ``w ...`` one word for one cycle
+   ``b N``   N idle cycles
+   ``d``     idle until every word is out
+   ``r N``   reset for N + 1 cycles
+   ``e``     end of the case
+   ========= ==========================================================
+
+The values of ``g`` and ``w`` follow in the order below.
+
+.. table:: Unit stimulus values
+
+   ========= ======= ==============================================================
+   Unit      Command Values
+   ========= ======= ==============================================================
+   intersect ``g``   RADIUS, FOV_RADIUS, TOF_BIN_WIDTH
+   intersect ``w``   marker flag, word, A' (x, y, z), B' (x, y, z), L^2
+   rebin     ``g``   PHI0, CRYSTALS_PER_RING, RING_COUNT, RING_PITCH_RECIP,
+                     TOF_BIN_RECIP, TOF_LIMIT
+   rebin     ``w``   marker flag, MISS flag, word, P1 (x, y, z), P2 (x, y, z),
+                     offset
+   ========= ======= ==============================================================
+
+``expected.txt`` holds one line for each ``w``, in order. An intersect line
+is ``KIND WORD P1X P1Y P1Z P2X P2Y P2Z OFFSET`` and a rebin line is ``KIND
+DROP WORD``, with KIND 0 for an event that is kept or written, 1 for a
+dropped event and 2 for a marker. The fields that a kind does not compare
+are written as zero.
+
+6.3 Running
+-----------
+
+A row of kind ``unit`` names the case writer with ``gen=motion_unit`` and its
+case with ``case=``. The runner writes the case before the run and passes its
+folder as ``+case=DIR``. ``init=random`` starts the module named by ``dut=``
+from a random state, for example:
+
+.. code-block:: text
+
+   make sim-test ONLY=unit_motion_rebin_s2_xinit
+
+A run ends with ``N passed, N failed`` and a count of failures by field. It
+fails on any mismatch, on a stimulus or expected file that cannot be read or
+parsed, and on a stimulus without ``e``.
