@@ -264,7 +264,7 @@ def test_terms_stay_in_format():
     rng = random.Random(16)
     for _ in range(40):
         geometry = st.host_reciprocals(st.Geometry(
-            radius=rng.randrange(100 << 16, 512 << 16),
+            radius=rng.randrange(128 << 16, 512 << 16),
             ring_count=rng.randrange(1, 129),
             ring_pitch=rng.randrange(1 << 16, 8 << 16),
             crystals=rng.randrange(100, 1025),

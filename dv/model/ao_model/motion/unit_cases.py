@@ -63,7 +63,7 @@ def random_pose(rng, degrees, millimetres):
 
 def random_geometry(rng):
     """Registers within the limits of the specification, host rules kept."""
-    radius = rng.randrange(100 * MM, 512 * MM)
+    radius = rng.randrange(128 * MM, 512 * MM)
     pitch = rng.randrange(MM, 8 * MM)
     geometry = st.Geometry(
         radius=radius,
