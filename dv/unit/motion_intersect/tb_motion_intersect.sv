@@ -1,8 +1,6 @@
 // =============================================================================
 // tb_motion_intersect.sv : motion corrector intersection unit testbench
 // =============================================================================
-`timescale 1ns / 1ps
-
 module tb_motion_intersect;
 
   `include "ao_motion_defs.vh"
@@ -32,9 +30,9 @@ module tb_motion_intersect;
   // ---------------------------------------------------------------------------
   logic                         clk = 1'b0;
   logic                         rst_n = 1'b0;
-  logic [   AO_MC_RADIUS_W-1:0] cfg_radius;
-  logic [   AO_MC_RADIUS_W-1:0] cfg_fov_radius;
-  logic [AO_MC_BIN_WIDTH_W-1:0] cfg_tof_bin_width;
+  logic [   AO_MC_RADIUS_W-1:0] reg_radius;
+  logic [   AO_MC_RADIUS_W-1:0] reg_fov_radius;
+  logic [AO_MC_BIN_WIDTH_W-1:0] reg_tof_bin_width;
   logic                         end_valid;
   logic                         end_marker;
   logic [     AO_MC_PASS_W-1:0] end_word;
@@ -60,9 +58,9 @@ module tb_motion_intersect;
   ao_motion_intersect u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_radius       (cfg_radius),
-      .cfg_fov_radius   (cfg_fov_radius),
-      .cfg_tof_bin_width(cfg_tof_bin_width),
+      .reg_radius       (reg_radius),
+      .reg_fov_radius   (reg_fov_radius),
+      .reg_tof_bin_width(reg_tof_bin_width),
       .end_valid        (end_valid),
       .end_marker       (end_marker),
       .end_word         (end_word),
@@ -86,7 +84,7 @@ module tb_motion_intersect;
       .int_offset       (int_offset)
   );
 
-  always #1.302 clk = ~clk;
+  always #1 clk = ~clk;
 
   // ---------------------------------------------------------------------------
   // Tallies
@@ -249,7 +247,7 @@ module tb_motion_intersect;
 
   task automatic configure();
     int count;
-    count = $fscanf(stimulus, "%h %h %h", cfg_radius, cfg_fov_radius, cfg_tof_bin_width);
+    count = $fscanf(stimulus, "%h %h %h", reg_radius, reg_fov_radius, reg_tof_bin_width);
     if (count != 3) $fatal(1, "stimulus malformed at a configuration");
     idle(CONFIG_SETTLE);
   endtask
@@ -268,9 +266,9 @@ module tb_motion_intersect;
     expected_file = $fopen({folder, "/expected.txt"}, "r");
     if (stimulus == 0 || expected_file == 0) $fatal(1, "case files missing in %s", folder);
 
-    cfg_radius        = AO_MC_RADIUS_RESET;
-    cfg_fov_radius    = AO_MC_FOV_RESET;
-    cfg_tof_bin_width = AO_MC_BIN_RESET;
+    reg_radius        = AO_MC_RADIUS_RESET;
+    reg_fov_radius    = AO_MC_FOV_RESET;
+    reg_tof_bin_width = AO_MC_BIN_RESET;
     idle_inputs();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;

@@ -1,8 +1,6 @@
 // =============================================================================
 // tb_motion_rebin.sv : motion corrector re-binning unit testbench
 // =============================================================================
-`timescale 1ns / 1ps
-
 module tb_motion_rebin;
 
   `include "ao_motion_defs.vh"
@@ -30,12 +28,12 @@ module tb_motion_rebin;
   // ---------------------------------------------------------------------------
   logic                         clk = 1'b0;
   logic                         rst_n = 1'b0;
-  logic [    AO_MC_ANGLE_W-1:0] cfg_phi0;
-  logic [   AO_MC_CCOUNT_W-1:0] cfg_crystals;
-  logic [   AO_MC_RCOUNT_W-1:0] cfg_ring_count;
-  logic [    AO_MC_RECIP_W-1:0] cfg_ring_pitch_recip;
-  logic [    AO_MC_RECIP_W-1:0] cfg_tof_bin_recip;
-  logic [AO_MC_TOF_LIMIT_W-1:0] cfg_tof_limit;
+  logic [    AO_MC_ANGLE_W-1:0] reg_phi0;
+  logic [   AO_MC_CCOUNT_W-1:0] reg_crystals;
+  logic [   AO_MC_RCOUNT_W-1:0] reg_ring_count;
+  logic [    AO_MC_RECIP_W-1:0] reg_ring_recip;
+  logic [    AO_MC_RECIP_W-1:0] reg_tof_bin_recip;
+  logic [AO_MC_TOF_LIMIT_W-1:0] reg_tof_limit;
   logic                         int_valid;
   logic                         int_marker;
   logic                         int_miss;
@@ -53,32 +51,32 @@ module tb_motion_rebin;
   logic [     AO_MC_PASS_W-1:0] reb_word;
 
   ao_motion_rebin u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cfg_phi0            (cfg_phi0),
-      .cfg_crystals        (cfg_crystals),
-      .cfg_ring_count      (cfg_ring_count),
-      .cfg_ring_pitch_recip(cfg_ring_pitch_recip),
-      .cfg_tof_bin_recip   (cfg_tof_bin_recip),
-      .cfg_tof_limit       (cfg_tof_limit),
-      .int_valid           (int_valid),
-      .int_marker          (int_marker),
-      .int_miss            (int_miss),
-      .int_word            (int_word),
-      .int_p1_x            (int_p1_x),
-      .int_p1_y            (int_p1_y),
-      .int_p1_z            (int_p1_z),
-      .int_p2_x            (int_p2_x),
-      .int_p2_y            (int_p2_y),
-      .int_p2_z            (int_p2_z),
-      .int_offset          (int_offset),
-      .reb_valid           (reb_valid),
-      .reb_marker          (reb_marker),
-      .reb_drop            (reb_drop),
-      .reb_word            (reb_word)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .reg_phi0         (reg_phi0),
+      .reg_crystals     (reg_crystals),
+      .reg_ring_count   (reg_ring_count),
+      .reg_ring_recip   (reg_ring_recip),
+      .reg_tof_bin_recip(reg_tof_bin_recip),
+      .reg_tof_limit    (reg_tof_limit),
+      .int_valid        (int_valid),
+      .int_marker       (int_marker),
+      .int_miss         (int_miss),
+      .int_word         (int_word),
+      .int_p1_x         (int_p1_x),
+      .int_p1_y         (int_p1_y),
+      .int_p1_z         (int_p1_z),
+      .int_p2_x         (int_p2_x),
+      .int_p2_y         (int_p2_y),
+      .int_p2_z         (int_p2_z),
+      .int_offset       (int_offset),
+      .reb_valid        (reb_valid),
+      .reb_marker       (reb_marker),
+      .reb_drop         (reb_drop),
+      .reb_word         (reb_word)
   );
 
-  always #1.302 clk = ~clk;
+  always #1 clk = ~clk;
 
   // ---------------------------------------------------------------------------
   // Tallies
@@ -224,12 +222,12 @@ module tb_motion_rebin;
     count = $fscanf(
         stimulus,
         "%h %h %h %h %h %h",
-        cfg_phi0,
-        cfg_crystals,
-        cfg_ring_count,
-        cfg_ring_pitch_recip,
-        cfg_tof_bin_recip,
-        cfg_tof_limit
+        reg_phi0,
+        reg_crystals,
+        reg_ring_count,
+        reg_ring_recip,
+        reg_tof_bin_recip,
+        reg_tof_limit
     );
     if (count != 6) $fatal(1, "stimulus malformed at a configuration");
     idle(CONFIG_SETTLE);
@@ -249,12 +247,12 @@ module tb_motion_rebin;
     expected_file = $fopen({folder, "/expected.txt"}, "r");
     if (stimulus == 0 || expected_file == 0) $fatal(1, "case files missing in %s", folder);
 
-    cfg_phi0             = AO_MC_PHI0_RESET;
-    cfg_crystals         = AO_MC_CCOUNT_RESET;
-    cfg_ring_count       = AO_MC_RCOUNT_RESET;
-    cfg_ring_pitch_recip = AO_MC_RING_RECIP_RESET;
-    cfg_tof_bin_recip    = AO_MC_BIN_RECIP_RESET;
-    cfg_tof_limit        = AO_MC_TOF_LIMIT_RESET;
+    reg_phi0          = AO_MC_PHI0_RESET;
+    reg_crystals      = AO_MC_CCOUNT_RESET;
+    reg_ring_count    = AO_MC_RCOUNT_RESET;
+    reg_ring_recip    = AO_MC_RING_RECIP_RESET;
+    reg_tof_bin_recip = AO_MC_BIN_RECIP_RESET;
+    reg_tof_limit     = AO_MC_TOF_LIMIT_RESET;
     idle_inputs();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
