@@ -188,7 +188,16 @@ known issue and does not fail ``make test``.
         timing                                        timing (``-nospecify``). Counter deposits land in the
                                                       gate-level shell, so ``sorter_counters`` can't pass on a
                                                       netlist.
-   18   Motion intersection and re-binning unit       ``unit_motion_intersect*`` and ``unit_motion_rebin*``
-        testbenches fail                              fail to build until ``ao_motion_intersect`` and
-                                                      ``ao_motion_rebin`` are in the design.
+   18   Motion corrector a exceeds its format at the  At RADIUS 0x1FFFFFF, RING_PITCH 0x7FFFF, RING_COUNT 128
+        largest scanner                               and NORM_TOL 0xFFFFFF, the pose of quaternion (1600487,
+                                                      0, 3885784, 0) passes the norm check and turns the LOR
+                                                      of crystals (0, 0) and (127, 512) into the transverse
+                                                      plane, where a is 539,828,547, above the 29 bits of its
+                                                      Q21.8 format. The specification keeps a exact and the
+                                                      intersection unit keeps 29 bits, so the event is written
+                                                      with rings 66 and 61 instead of 64 and 63. The matrix of
+                                                      a quaternion with a norm of 1 + 2^-8 stretches by up to
+                                                      1 + 2^-7, which the 29 bits do not allow for.
+                                                      ``unit_motion_intersect`` and
+                                                      ``unit_motion_intersect_s2_xinit`` fail on this point.
    ==== ============================================= ==========================================================

@@ -749,7 +749,9 @@ in the first cycle after the release. The rows are listed below.
                                   pairs under the identity pose, saturated P1 and P2, L^2 of
                                   zero and at its largest, the offset saturated in both
                                   signs, FOV_RADIUS at and past RADIUS (D of zero and below),
-                                  the largest and a small RADIUS; random crystal pairs under
+                                  the largest and a small RADIUS, a of 30 bits at the largest
+                                  scanner under a pose at the norm tolerance; random
+                                  crystal pairs under
                                   random poses and random lines within reach, four
                                   geometries, seed 1
    unit_motion_intersect_s2_xinit the same on seed 2, from a random start state
@@ -765,5 +767,18 @@ in the first cycle after the release. The rows are listed below.
    unit_motion_rebin_s2_xinit     the same on seed 2, from a random start state
    ============================== ===========================================================
 
-The two units are not yet in the design, so the four rows fail to build and
-are listed as known issues.
+The results are given below. Every compare of a field counts as one check.
+
+.. table:: Motion unit results
+
+   ============================== ====== ======== ======== ==============================
+   Test                           Words  Passed   Failed   Failure
+   ============================== ====== ======== ======== ==============================
+   unit_motion_intersect          4,171  43,015   7        P1, P2 and the offset of the
+                                                           group wide point
+   unit_motion_intersect_s2_xinit 4,171  43,018   7        the same point
+   unit_motion_rebin              4,560  13,396   0
+   unit_motion_rebin_s2_xinit     4,560  13,222   0
+   ============================== ====== ======== ======== ==============================
+
+The intersect failures are known issue 18 (Known Issues).

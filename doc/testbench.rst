@@ -580,20 +580,20 @@ word is due. The fields compared are listed below.
    ============ ======================= ==========================================
    Unit         Word                    Fields
    ============ ======================= ==========================================
-   intersect    marker                  int_marker, int_word
-   intersect    event dropped as MISS   int_marker, int_miss, int_word
-   intersect    other event             int_marker, int_miss, int_word, P1, P2
+   intersect    every word              int_marker, int_miss, int_word, P1, P2
                                         and int_offset
-   rebin        marker                  reb_marker, reb_word
+   rebin        marker, written event   reb_marker, reb_drop, reb_word
    rebin        dropped event           reb_marker, reb_drop
-   rebin        written event           reb_marker, reb_drop, reb_word with the
-                                        new crystal pair and TOF bin
    ============ ======================= ==========================================
 
-The endpoints, length and MISS flag of a marker are random, because a marker
-does no arithmetic. The registers change only after the unit has drained,
-and the next word follows 32 cycles later, because in the block a word needs
-longer than that to reach either unit after a register write.
+The word of a written event holds the new crystal pair and TOF bin. P1, P2
+and the offset of a marker and of a MISS must be zero, int_miss of a marker
+must be zero and reb_drop of a marker must be AO_MC_DROP_NONE, which are
+choices of the design (Motion Corrector Microarchitecture, section 4.5). A
+marker enters either unit with zero numbers and no MISS, as the unit ahead
+of it gives. The registers change only after the unit has drained, and the
+next word follows 32 cycles later, because in the block a word needs longer
+than that to reach either unit after a register write.
 
 A reset drops the words in flight. Valid must stay low while reset is
 asserted and until the first word driven after it is due. The case drives a
@@ -638,8 +638,7 @@ The values of ``g`` and ``w`` follow in the order below.
 ``expected.txt`` holds one line for each ``w``, in order. An intersect line
 is ``KIND WORD P1X P1Y P1Z P2X P2Y P2Z OFFSET`` and a rebin line is ``KIND
 DROP WORD``, with KIND 0 for an event that is kept or written, 1 for a
-dropped event and 2 for a marker. The fields that a kind does not compare
-are written as zero.
+dropped event and 2 for a marker.
 
 6.3 Running
 -----------

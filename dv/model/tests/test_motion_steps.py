@@ -259,8 +259,8 @@ def test_random_poses_against_float64():
 
 
 def test_terms_stay_in_format():
-    """Moved crystal pairs at the limits of section 5 and any accepted pose
-    keep every term in its format."""
+    """Moved crystal pairs within the limits of section 5, under poses of unit
+    norm, keep every term in its format."""
     rng = random.Random(16)
     for _ in range(40):
         geometry = st.host_reciprocals(st.Geometry(

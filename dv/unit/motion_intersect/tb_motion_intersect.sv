@@ -138,12 +138,10 @@ module tb_motion_intersect;
     end else begin
       passed++;
     end
-    if (e.kind == KIND_MARKER) return;
-
     check(int_miss === (e.kind == KIND_MISS), "miss", e.number, 64'(int_miss),
           64'(e.kind == KIND_MISS));
-    if (e.kind != KIND_KEPT) return;
 
+    // A marker and a MISS carry zero numbers
     p1_seen = '{int_p1_x, int_p1_y, int_p1_z};
     p2_seen = '{int_p2_x, int_p2_y, int_p2_z};
     for (int i = 0; i < 3; i++) begin

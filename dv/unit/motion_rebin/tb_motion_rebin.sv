@@ -122,8 +122,7 @@ module tb_motion_rebin;
     end
     check(reb_marker === (e.kind == KIND_MARKER), "marker", e.number, 64'(reb_marker),
           64'(e.kind == KIND_MARKER));
-    if (e.kind != KIND_MARKER)
-      check(reb_drop === e.drop, "drop", e.number, 64'(reb_drop), 64'(e.drop));
+    check(reb_drop === e.drop, "drop", e.number, 64'(reb_drop), 64'(e.drop));
 
     // A dropped event becomes a bubble, so its word is never written
     if (e.kind == KIND_DROPPED) return;

@@ -16,16 +16,19 @@ PASS_W = 112
 POS_W = 29
 LENGTH_SQ_W = 53
 OFFSET_W = 32
+NORM_TOL_MAX = (1 << 24) - 1
 
 # Kinds of an expected line
 KEPT = 0
 DROPPED = 1
 MARKER = 2
 
-# Largest coordinate of a moved crystal: a crystal within 721 mm of the
-# centre, a quaternion norm up to 1 + 2^-8 and 512 mm of translation
-REACH = 1236 * MM
-LENGTH_MAX = 1443 * MM
+# Largest coordinate of a moved crystal and largest moved LOR: a crystal
+# within 721 mm of the centre, LORs up to 1,443 mm, a quaternion norm up to
+# 1 + 2^-8, whose matrix stretches by up to 1 + 2^-7, and 512 mm of
+# translation
+REACH = 1239 * MM
+LENGTH_MAX = 1454 * MM
 
 
 def hex_of(value, width):
@@ -160,8 +163,9 @@ class IntersectBench(Bench):
             hex_of(geometry.radius, 25), hex_of(geometry.fov_radius, 25),
             hex_of(geometry.tof_bin_width, 22)))
 
-    def line(self, a_moved, b_moved, l2=None, tof=None, expect=None):
-        """One event on the moved endpoints; returns its terms."""
+    def line(self, a_moved, b_moved, l2=None, tof=None, expect=None, wide=()):
+        """One event on the moved endpoints; returns its terms. wide names
+        the terms that may leave their format."""
         if l2 is None:
             l2 = st.length_sq(a_moved, b_moved)
         word = self.event_word(tof)
@@ -169,7 +173,7 @@ class IntersectBench(Bench):
         assert all(abs(c) <= REACH for c in tuple(a_moved) + tuple(b_moved)), self.label
         assert st.length_sq(a_moved, b_moved) <= LENGTH_MAX ** 2, self.label
         terms = st.intersect_terms(a_moved, b_moved, l2, tof, self.geometry)
-        faults = st.format_faults(terms)
+        faults = [name for name in st.format_faults(terms) if name not in wide]
         assert not faults, "%s: %s out of format" % (self.label, faults)
         assert 0 <= l2 < 1 << LENGTH_SQ_W
         if expect is not None:
@@ -206,21 +210,19 @@ class IntersectBench(Bench):
             self.seen["a at its limit"] += 1
 
     def marker(self):
-        rng = self.rng
-        ends = [rng.randrange(-(1 << 28), 1 << 28) for _ in range(6)]
+        # The endpoint unit gives a marker zero endpoints and length
         word = self.marker_word()
         self.stimulus.append("w 1 %s %s %s" % (
-            hex_of(word, PASS_W), " ".join(hex_of(v, POS_W) for v in ends),
-            hex_of(rng.randrange(1 << LENGTH_SQ_W), LENGTH_SQ_W)))
+            hex_of(word, PASS_W), " ".join(["0"] * 6), "0"))
         self.expected.append("%d %s %s" % (MARKER, hex_of(word, PASS_W),
                                            " ".join(["0"] * 7)))
         self.count("marker")
 
     def pair(self, ring_a, index_a, ring_b, index_b, matrix=st.IDENTITY_MATRIX,
-             translation=(0, 0, 0), tof=None, expect=None):
+             translation=(0, 0, 0), tof=None, expect=None, wide=()):
         a_moved, b_moved, l2 = st.moved_endpoints(
             ring_a, index_a, ring_b, index_b, matrix, translation, self.geometry)
-        return self.line(a_moved, b_moved, l2, tof, expect)
+        return self.line(a_moved, b_moved, l2, tof, expect, wide)
 
 
 def mm_point(x, y, z):
@@ -398,6 +400,19 @@ def intersect_directed(bench):
     bench.config(st.Geometry(radius=(1 << 25) - 1, fov_radius=((1 << 25) - 1) * 19 // 20))
     chord(bench, 71.0, 0.0, 511.0, 500.0, -500.0, expect="kept")
     chord(bench, 250.0, 480.0, 300.0, expect="kept")
+
+    # The largest scanner under a pose at the norm tolerance: a LOR turned
+    # into the transverse plane has a of 30 bits, one more than its format
+    bench.group("wide")
+    largest = st.host_reciprocals(st.Geometry(radius=(1 << 25) - 1,
+                                              fov_radius=((1 << 25) - 1) * 19 // 20,
+                                              ring_pitch=(1 << 19) - 1))
+    bench.config(largest)
+    quaternion = (1600487, 0, 3885784, 0)
+    assert abs(sum(c * c for c in quaternion) - (1 << 44)) <= NORM_TOL_MAX << 12
+    terms = bench.pair(0, 0, 127, 512, st.pose_matrix(*quaternion), (0, 0, 0), tof=0,
+                       expect="kept", wide=("a",))
+    assert terms["a"] >= 1 << 29
     bench.config(st.Geometry(radius=64 * MM, fov_radius=60 * MM))
     chord(bench, 5.0, 0.0, 64.0, expect="kept")
     chord(bench, 5.0, 59.0, 64.0, expect="kept")
@@ -525,13 +540,10 @@ class RebinBench(Bench):
         return result
 
     def marker(self):
-        rng = self.rng
-        values = [rng.randrange(-(1 << 28), 1 << 28) for _ in range(6)]
+        # The intersection unit gives a marker no MISS and zero numbers
         word = self.marker_word()
-        self.stimulus.append("w 1 %d %s %s %s" % (
-            rng.randrange(2), hex_of(word, PASS_W),
-            " ".join(hex_of(v, POS_W) for v in values),
-            hex_of(rng.randrange(1 << 32), OFFSET_W)))
+        self.stimulus.append("w 1 0 %s %s %s" % (
+            hex_of(word, PASS_W), " ".join(["0"] * 6), "0"))
         self.expected.append("%d %d %s" % (MARKER, st.DROP_NONE, hex_of(word, PASS_W)))
         self.count("marker")
 
