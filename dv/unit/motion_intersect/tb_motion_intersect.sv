@@ -291,6 +291,7 @@ module tb_motion_intersect;
       endcase
     end
     drain();
+    if ($fscanf(expected_file, "%s", command) == 1) $fatal(1, "expected file holds more words");
 
     foreach (field_failed[field]) begin
       $display("tb_motion_intersect: %0d failures in %s", field_failed[field], field);
