@@ -412,7 +412,7 @@ The moved line is written as C + u d with C the midpoint of A' and B' and d
 
    S = A' + B'                                                Q13.16, twice C
    d = B' - A'                                                Q12.16
-   a  = rnd(dx^2 + dy^2, 24)                                  Q21.8
+   a  = rnd(dx^2 + dy^2, 24)                                  Q22.8
    h  = rnd(Sx dx + Sy dy, 25)                                Q21.8
    Q  = Sx^2 + Sy^2
    c  = rnd(Q - 4 R^2, 26)                                    Q21.8

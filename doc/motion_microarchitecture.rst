@@ -399,9 +399,12 @@ and the model rely on them as stated.
    values fixed per run             x0, 4 RADIUS^2, 4 FOV_RADIUS^2 and -PHI0 come from
                                     register pipelines of at most three stages that run
                                     without a valid bit
-   widths past the limits           a keeps 29 bits and P' keeps 29 bits without
+   widths past the limits           a keeps 30 bits and P' keeps 29 bits without
                                     saturation, which the pose norm check and the
-                                    geometry limits of section 5 bound
+                                    geometry limits of section 5 bound; a line
+                                    across the largest scanner tilted into the
+                                    transverse plane under a pose at the norm
+                                    tolerance needs the 30th bit of a
    ================================ =====================================================
 
 5 Control Units

@@ -299,29 +299,30 @@ module ao_motion_intersect (
   reg                  int_miss_s36;
   reg  [ROOT_IN_W-1:0] int_disc_s36;
 
+  // a takes one bit more than h, so both terms are signed and one bit wider
   ao_motion_mul #(
-      .A_W   (H_W),
+      .A_W   (A_W + 1),
       .B_W   (H_W),
       .P_W   (DISC_W),
       .TERMS (2),
       .NEGATE(2)
   ) u_disc (
       .clk       (clk),
-      .mul_a     ({1'b0, int_a_s33, int_h_s33}),
+      .mul_a     ({1'b0, int_a_s33, {(A_W + 1 - H_W) {int_h_s33[H_W-1]}}, int_h_s33}),
       .mul_b     ({int_c_s33, int_h_s33}),
       .mul_addend({DISC_W{1'b0}}),
       .mul_sum   (int_disc_s35)
   );
 
   ao_motion_mul #(
-      .A_W   (H_W),
+      .A_W   (A_W + 1),
       .B_W   (H_W),
       .P_W   (DISC_W),
       .TERMS (2),
       .NEGATE(2)
   ) u_guard (
       .clk       (clk),
-      .mul_a     ({1'b0, int_a_s33, int_h_s33}),
+      .mul_a     ({1'b0, int_a_s33, {(A_W + 1 - H_W) {int_h_s33[H_W-1]}}, int_h_s33}),
       .mul_b     ({int_cf_s33, int_h_s33}),
       .mul_addend({DISC_W{1'b0}}),
       .mul_sum   (int_guard_s35)

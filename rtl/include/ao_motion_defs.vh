@@ -110,7 +110,7 @@ localparam integer AO_MC_CORDIC_Z_W     = 32;   // residual angle, signed Q0.32
 
 // Line and cylinder, mm^2 and mm^4
 localparam integer AO_MC_QUAD_FRAC      = 8;
-localparam integer AO_MC_A_W            = 29;   // a, unsigned Q21.8
+localparam integer AO_MC_A_W            = 30;   // a, unsigned Q22.8
 localparam integer AO_MC_H_W            = 30;   // h, signed Q21.8
 localparam integer AO_MC_C_W            = 30;   // c for RADIUS and FOV_RADIUS, signed Q21.8
 localparam integer AO_MC_DISC_W         = 60;   // D and the guard, signed Q43.16

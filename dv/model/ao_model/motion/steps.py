@@ -228,7 +228,7 @@ Intersection = namedtuple("Intersection", "miss p1 p2 offset")
 TERM_FORMATS = {
     "sx": (30, True), "sy": (30, True), "sz": (30, True),
     "dx": (29, True), "dy": (29, True), "dz": (29, True),
-    "a": (29, False), "h": (30, True), "c": (30, True), "cf": (30, True),
+    "a": (30, False), "h": (30, True), "c": (30, True), "cf": (30, True),
     "disc": (60, True), "guard": (60, True), "s": (30, False),
     "length": (27, False), "shift": (32, True),
 }

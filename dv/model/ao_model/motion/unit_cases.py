@@ -402,7 +402,7 @@ def intersect_directed(bench):
     chord(bench, 250.0, 480.0, 300.0, expect="kept")
 
     # The largest scanner under a pose at the norm tolerance: a LOR turned
-    # into the transverse plane has a of 30 bits, one more than its format
+    # into the transverse plane takes all 30 bits of a
     bench.group("wide")
     largest = st.host_reciprocals(st.Geometry(radius=(1 << 25) - 1,
                                               fov_radius=((1 << 25) - 1) * 19 // 20,
@@ -411,7 +411,7 @@ def intersect_directed(bench):
     quaternion = (1600487, 0, 3885784, 0)
     assert abs(sum(c * c for c in quaternion) - (1 << 44)) <= NORM_TOL_MAX << 12
     terms = bench.pair(0, 0, 127, 512, st.pose_matrix(*quaternion), (0, 0, 0), tof=0,
-                       expect="kept", wide=("a",))
+                       expect="kept")
     assert terms["a"] >= 1 << 29
     bench.config(st.Geometry(radius=64 * MM, fov_radius=60 * MM))
     chord(bench, 5.0, 0.0, 64.0, expect="kept")
