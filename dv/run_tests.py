@@ -15,7 +15,9 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
 SORTER_FILES = ["rtl/sorter.f", "dv/checkers/sorter_checkers.f", "dv/sorter/tb_sorter.f"]
-CASE_KINDS = {"case": "ao_model.gen_case", "sorter": "ao_model.sorter.gen_case"}
+MOTION_FILES = ["rtl/motion.f", "dv/checkers/motion_checkers.f", "dv/motion/tb_motion.f"]
+CASE_KINDS = {"case": "ao_model.gen_case", "sorter": "ao_model.sorter.gen_case",
+              "motion": "ao_model.motion.gen_case"}
 SENS_FILES = "rtl/sens.f"
 MACRO_FILES = ["dv/macros/ao_regfile_model.v", "dv/macros/fakeregfile_128x64.v",
                "dv/macros/fakeregfile_64x64.v", "dv/macros/fakeregfile_32x46.v"]
@@ -105,6 +107,12 @@ def perf_check(test, build):
     return result.returncode == 0, result.stdout + result.stderr
 
 
+def motion_files():
+    """The motion corrector's file lists, its unit checkers where they exist."""
+    return [f for f in MOTION_FILES
+            if "checkers" not in f or os.path.exists(os.path.join(ROOT, f))]
+
+
 def top_files(defines, perf=False):
     """Design, checkers and testbench, with the macro models and the
     throughput monitor when used."""
@@ -129,6 +137,13 @@ def command(test, build):
         files = SORTER_FILES
         top = "tb_sorter"
         dut = "ao_sorter"
+        plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
+                                                "script.txt"))
+        plusargs.append("+seed=" + test.get("seed", "1"))
+    elif test["kind"] == "motion":
+        files = motion_files()
+        top = "tb_motion"
+        dut = "ao_motion"
         plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
                                                 "script.txt"))
         plusargs.append("+seed=" + test.get("seed", "1"))

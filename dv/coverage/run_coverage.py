@@ -21,6 +21,7 @@ COVER_FILES = {
     "tb_top": ["dv/coverage/ao_cover.sv", "dv/coverage/ao_rmw_cover.sv"],
     "tb_rmw": ["dv/coverage/ao_rmw_cover.sv"],
     "tb_sorter": ["dv/coverage/ao_sorter_cover.sv"],
+    "tb_motion": ["dv/coverage/ao_motion_cover.sv"],
 }
 # Generated C++ is compiled without optimization, because the compile of the
 # larger builds takes far longer than all of their runs together.
@@ -43,6 +44,8 @@ def build_key(test):
         return ("tb_top", tuple(run_tests.top_files(defines)), defines)
     if test["kind"] == "sorter":
         return ("tb_sorter", tuple(run_tests.SORTER_FILES), defines)
+    if test["kind"] == "motion":
+        return ("tb_motion", tuple(run_tests.motion_files()), defines)
     return (test["top"], tuple(test["files"].split(",")), defines)
 
 
@@ -290,7 +293,9 @@ def has_statements(source):
     if re.search(r"\b(always|initial|function|task)\b", text):
         return True
     name = os.path.basename(source)
-    for listing in ("rtl/recon.f", "rtl/sens.f", "rtl/sorter.f"):
+    for listing in ("rtl/recon.f", "rtl/sens.f", "rtl/sorter.f", "rtl/motion.f"):
+        if not os.path.exists(os.path.join(ROOT, listing)):
+            continue
         with open(os.path.join(ROOT, listing)) as handle:
             if any(os.path.basename(line.strip()) == name for line in handle):
                 return False
@@ -375,7 +380,7 @@ def main():
         # Each build compiles on two jobs, and the runs of a build start as
         # soon as it is done, so that the long builds overlap the short runs.
         keys = sorted({build_key(t) for t in tests})
-        keys.sort(key=lambda k: (k[0] not in ("tb_top", "tb_sorter"),
+        keys.sort(key=lambda k: (k[0] not in ("tb_top", "tb_sorter", "tb_motion"),
                                  -sum(build_key(t) == k for t in tests)))
         builders = concurrent.futures.ThreadPoolExecutor(
             max(1, args.jobs // BUILD_JOBS))
