@@ -7,6 +7,7 @@ import math
 import numpy as np
 
 from .. import words as wd
+from . import directed
 from . import fields as fd
 from . import numerics as nm
 from . import stream as st
@@ -547,6 +548,7 @@ BUILDERS = {
 def generate(desc, outdir):
     session = Session(desc, outdir)
     kind = desc.get("kind", "generated")
-    if kind not in BUILDERS:
+    builders = dict(BUILDERS, **directed.BUILDERS)
+    if kind not in builders:
         raise CaseError("unknown motion case kind %s" % kind)
-    return BUILDERS[kind](session, desc)
+    return builders[kind](session, desc)

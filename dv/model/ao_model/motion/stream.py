@@ -238,7 +238,7 @@ def acquisition(rng, scanner, events=4000, marks=20, motion="smooth",
 def number_events(words, seq=0):
     out = []
     for word in words:
-        out.append(wd.with_seq(word, seq))
+        out.append(fd.seal_event(word, seq))
         seq = (seq + 1) & 0xFF
     return out, seq
 

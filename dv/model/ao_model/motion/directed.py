@@ -1,0 +1,316 @@
+# =============================================================================
+# directed.py : motion corrector cases for the pose checks, stalls and precision
+# =============================================================================
+import copy
+
+import numpy as np
+
+from .. import words as wd
+from . import fields as fd
+from . import numerics as nm
+from . import reference as rf
+from . import stream as st
+from .session import CaseError
+
+MS = st.TICKS_PER_MS
+IDENTITY_QUAT = [1 << nm.QUAT_FRAC, 0, 0, 0]
+ZERO = [0, 0, 0]
+
+
+def _cases():
+    # cases.py registers these builders, so it is imported late
+    from . import cases
+    return cases
+
+
+def expect_counter(session, name, value):
+    got = session.model.counters[fd.C[name]]
+    if got != value:
+        raise CaseError("%s is %d, the case wants %d" % (name, got, value))
+
+
+# -----------------------------------------------------------------------------
+# Precision: random poses against the float64 path
+# -----------------------------------------------------------------------------
+def random_pairs(rng, regs, count):
+    n = regs["CRYSTALS_PER_RING"]
+    rings = regs["RING_COUNT"]
+    limit = regs["TOF_LIMIT"]
+    return (rng.integers(0, rings, count), rng.integers(0, n, count),
+            rng.integers(0, rings, count), rng.integers(0, n, count),
+            rng.integers(-limit, limit + 1, count))
+
+
+def build_precision(session, desc):
+    """Uniform crystal pairs under random poses. The model's fixed-point
+    results must meet the precision target of the specification against its
+    float64 path, and the figures go into the summary."""
+    cases = _cases()
+    cases.start(session, desc)
+    rng = session.rng
+    regs = session.model.reg
+    number = cases.Numbering()
+    poses = desc.get("poses", 12)
+    per_pose = desc.get("events", 2000)
+    degrees = desc.get("degrees", 15.0)
+    mm = desc.get("mm", 30.0)
+
+    records = []
+    stream = []
+    failures = kept = 0
+    worst = near = 0.0
+    for p in range(poses):
+        q, t = st.random_pose(rng, degrees, mm)
+        quat, trans = st.pose_fields(q, t)
+        time = (p + 1) * MS
+        records.append((quat, trans, time))
+        batch = random_pairs(rng, regs, per_pose)
+        fixed = nm.correct(regs, nm.quaternion_matrix(*quat), trans, *batch)
+        values = rf.correct(regs, quat, trans, *batch)
+        result = rf.compare(regs, fixed, values)
+        failures += result["failures"]
+        kept += result["kept"]
+        worst = max(worst, result["worst_error"])
+        near += result["near_fraction"] * result["kept"]
+        stream.append(wd.time_marker(time))
+        mult = rng.integers(0, 1 << 24, per_pose)
+        stream += [wd.event_word(int(batch[0][j]), int(batch[1][j]), int(batch[2][j]),
+                                 int(batch[3][j]), int(batch[4][j]), int(mult[j]),
+                                 int(mult[j]) >> 2, j % 16) for j in range(per_pose)]
+    records.append((IDENTITY_QUAT, ZERO, poses * MS + 1))
+    near_fraction = near / max(kept, 1)
+    figures = dict(events=poses * per_pose, kept=kept, failures=failures,
+                   worst_error=worst, near_fraction=near_fraction)
+    session.summary["precision"] = figures
+    session.comment("precision: %d events, %d kept, %d failures, worst error %.2e unit, "
+                    "%.2f%% near a boundary" % (poses * per_pose, kept, failures, worst,
+                                                100.0 * near_fraction))
+    if failures:
+        raise CaseError("%d events miss the precision target" % failures)
+
+    session.expect()
+    session.poses(number.poses(records))
+    session.run()
+    session.events(number.events(stream))
+    session.drain()
+    expect_counter(session, "POSES_APPLIED", poses)
+    return cases.close(session)
+
+
+# -----------------------------------------------------------------------------
+# Pose checks: order, norm, kind, CRC and sequence, with their limits
+# -----------------------------------------------------------------------------
+def quat_about(axis, degrees):
+    return st.pose_fields(st.quaternion(axis, np.radians(degrees)), ZERO)[0]
+
+
+def build_pose_checks(session, desc):
+    cases = _cases()
+    scanner = cases.start(session, desc)
+    rng = session.rng
+    tol = session.model.reg["NORM_TOL"] << 12
+    half = 1 << nm.QUAT_FRAC
+    step = int(np.sqrt(tol))
+    if step * step != tol:
+        raise CaseError("NORM_TOL << 12 must be a square for the norm limit poses")
+    number = cases.Numbering()
+
+    def seal(quat, time, kind=fd.KIND_POSE, trans=ZERO, skip=0):
+        number.pose = (number.pose + skip) & 0xFF
+        word = fd.seal_pose(fd.pose_word(quat, trans, time, kind), number.pose)
+        number.pose = (number.pose + 1) & 0xFF
+        return word
+
+    session.comment("order, norm limits, kind, CRC and a sequence gap ahead of one mark")
+    mark = 2 * MS
+    applied = quat_about([0.3, 1.0, 0.2], 9.0)
+    words = [
+        seal(quat_about([1.0, 0.0, 0.0], 5.0), 1 * MS, trans=[65536 * 3, 0, -65536]),
+        seal(IDENTITY_QUAT, 1 * MS),                            # same time: ORDER
+        seal(IDENTITY_QUAT, MS // 2),                           # earlier: ORDER
+        seal([half, step, 0, 0], 1 * MS + 100),                 # norm at the limit
+        seal([half, step + 1, 0, 0], 1 * MS + 200),             # just past it: NORM
+        seal([half - 32, 0, 0, 0], 1 * MS + 300),               # short, within the limit
+        seal([half - 33, 0, 0, 0], 1 * MS + 400),               # short, past it: NORM
+        seal(IDENTITY_QUAT, 1 * MS + 500, kind=1),              # FORMAT
+        seal(IDENTITY_QUAT, 1 * MS + 600, kind=3),              # FORMAT
+    ]
+    broken = seal(IDENTITY_QUAT, 1 * MS + 700)
+    words.append(broken ^ (1 << 100))                           # CRC
+    words.append(seal(applied, mark, trans=[-65536 * 7, 65536 * 2, 65536 * 11], skip=3))
+    words.append(seal(IDENTITY_QUAT, mark + 1))
+    events = cases.some_events(session, scanner, 80)
+
+    session.expect()
+    session.poses(words)
+    session.run()
+    session.events(number.events([wd.time_marker(mark)] + events))
+    session.drain()
+    for name, value in (("POSES_RECEIVED", 12), ("POSES_ACCEPTED", 5), ("POSE_ORDER", 2),
+                        ("POSE_NORM", 2), ("POSE_FORMAT", 2), ("POSE_CRC", 1),
+                        ("POSES_LOST", 3), ("POSES_APPLIED", 1)):
+        expect_counter(session, name, value)
+    for name in fd.POSE_REGS:
+        session.read(name)
+    session.read("STATUS")
+    session.read("STICKY")
+
+    session.comment("POSE_CLEAR: queue emptied, identity in force, the order check restarts")
+    session.write("CTRL", fd.CTRL_POSE_CLEAR, expect=fd.OKAY)
+    session.read("STATUS")
+    for name in fd.POSE_REGS:
+        session.read(name)
+    early = (1 << 48) - 100
+    words = [seal(quat_about([0.0, 0.0, 1.0], 3.0), early),      # passes check 3
+             seal(quat_about([0.0, 1.0, 0.0], 4.0), early),      # same time: ORDER
+             seal(quat_about([1.0, 1.0, 0.0], 6.0), 40)]         # later across the wrap
+    session.expect()
+    session.poses(words)
+    session.run()
+    session.events(number.events([wd.time_marker(10)] + cases.some_events(session, scanner, 40)))
+    session.drain()
+    expect_counter(session, "POSES_APPLIED", 2)
+    expect_counter(session, "POSE_ORDER", 3)
+    for name in fd.POSE_REGS:
+        session.read(name)
+    session.read("STATUS")
+
+    session.comment("RESYNC: the pose stream seeds again without a gap")
+    session.write("CTRL", fd.CTRL_RESYNC, expect=fd.OKAY)
+    session.read("STATUS")
+    session.expect()
+    session.poses([seal(IDENTITY_QUAT, 50, skip=40), seal(IDENTITY_QUAT, 60)])
+    session.run()
+    session.events(number.events([wd.time_marker(55)] + cases.some_events(session, scanner, 20)))
+    session.drain()
+    expect_counter(session, "POSES_LOST", 3)
+    session.read("POSE_TIME_LO")
+    session.read("POSE_TIME_HI")
+    return cases.close(session)
+
+
+# -----------------------------------------------------------------------------
+# Mark with the queue full and later poses held at the port
+# -----------------------------------------------------------------------------
+def build_full_queue(session, desc):
+    cases = _cases()
+    scanner = cases.start(session, desc)
+    rng = session.rng
+    number = cases.Numbering()
+    depth = fd.POSE_DEPTH
+    held = desc.get("held", 5)
+
+    session.comment("queue filled with RUN set and no events, %d poses held behind it" % held)
+    mark = 3 * MS
+    times = [mark - 2000 + 50 * j for j in range(depth + held)] + [mark + 1, mark + 2]
+    session.expect()
+    session.poses(number.poses(cases.random_records(rng, times)))
+    session.run()
+    session.wait_cycles(400)
+    level = (session.model.status() >> fd.STATUS_LEVEL_LSB) & 0xF
+    if level != depth:
+        raise CaseError("queue holds %d poses before the mark, not %d" % (level, depth))
+    session.read("STATUS")
+    session.events(number.events([wd.time_marker(mark)] + cases.some_events(session, scanner, 60)))
+    session.drain()
+    expect_counter(session, "POSES_APPLIED", 1)
+    expect_counter(session, "POSE_LATE", 0)
+    session.read("STATUS")
+    for name in fd.POSE_REGS:
+        session.read(name)
+
+    session.comment("a full queue whose head is later than the mark: nothing is popped")
+    last = mark + 100 + 10 * (depth + held)
+    times = [mark + 100 + 10 * j for j in range(depth + held)] + [last + 1000]
+    session.expect()
+    session.poses(number.poses(cases.random_records(rng, times)))
+    session.run()
+    session.wait_cycles(400)
+    session.read("STATUS")
+    session.events(number.events([wd.time_marker(mark)] + cases.some_events(session, scanner, 30)))
+    session.wait_events()
+    session.expect_done()
+    session.read("STATUS")
+    session.read("POSE_TIME_LO")
+    expect_counter(session, "POSES_APPLIED", 1)
+    session.events(number.events([wd.time_marker(last)] + cases.some_events(session, scanner, 30)))
+    session.drain()
+    expect_counter(session, "POSES_APPLIED", 2)
+    for name in fd.POSE_REGS:
+        session.read(name)
+    return cases.close(session)
+
+
+# -----------------------------------------------------------------------------
+# Output held until the FIFO is full
+# -----------------------------------------------------------------------------
+def outputs_per_word(model, words):
+    """Output words the model writes for each input word, one at a time."""
+    scratch = copy.deepcopy(model)
+    counts = []
+    for word in words:
+        before = len(scratch.out)
+        scratch.feed([word])
+        counts.append(len(scratch.out) - before)
+    return counts
+
+
+def build_stall_full(session, desc):
+    """With the output held, the input must stop only once the FIFO is full:
+    every word that reaches it takes an entry, and a dropped or rejected word
+    gives its place back. The testbench counts the words taken."""
+    cases = _cases()
+    scanner = cases.start(session, desc)
+    rng = session.rng
+    regs = session.model.reg
+    n = regs["CRYSTALS_PER_RING"]
+    number = cases.Numbering()
+
+    words = cases.some_events(session, scanner, desc.get("events", 400))
+    for j in range(10, len(words), 23):
+        k = int(rng.integers(n))
+        words[j] = wd.event_word(3, k, 90, (k + 20) % n, 0, 1 << 20, 0)    # MISS
+    for j in range(17, len(words), 41):
+        words[j] = wd.subset_marker(j)
+    words = number.events(words)
+    for j in range(31, len(words), 53):
+        words[j] ^= 1 << 70                                                  # CRC
+
+    session.run()
+    counts = outputs_per_word(session.model, words)
+    written = np.cumsum(counts)
+    if written[-1] <= fd.FIFO_DEPTH:
+        raise CaseError("%d words written, too few to fill the FIFO" % written[-1])
+    taken = int(np.searchsorted(written, fd.FIFO_DEPTH)) + 1
+    session.comment("the FIFO fills with word %d of %d" % (taken, len(words)))
+
+    session.expect()
+    session.stall(100)
+    session.events(words)
+    session.emit("held", taken, 20000)
+    # Not idle, with the FIFO full, which the timeless model cannot say
+    session.emit("read", "%03x" % fd.REG["STATUS"], "%08x" % 0, "%08x" % fd.STATUS_IDLE, fd.OKAY)
+    session.stall(desc.get("release_stall", 20))
+    session.drain()
+
+    session.comment("a second fill with a generated stream under random poses")
+    events, poses = st.acquisition(rng, scanner, events=600, marks=3, motion="random",
+                                   start=10 * MS)
+    session.write("CTRL", fd.CTRL_POSE_CLEAR | fd.CTRL_RESYNC, expect=fd.OKAY)
+    session.expect()
+    session.stall(100)
+    session.poses(number.poses(poses))
+    session.run()
+    session.events(number.events(events))
+    session.wait_cycles(3000)
+    session.stall(desc.get("release_stall", 20))
+    session.drain()
+    return cases.close(session)
+
+
+BUILDERS = {
+    "precision": build_precision,
+    "pose_checks": build_pose_checks,
+    "full_queue": build_full_queue,
+    "stall_full": build_stall_full,
+}
