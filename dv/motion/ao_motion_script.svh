@@ -502,10 +502,6 @@ class ao_motion_script;
   // LATENCY cycles later; the pairs are compared at the next expect_done.
   task automatic cmd_latency();
     if (!arity(1, 1) || !arg_dec(1, latency)) return;
-    if (sink.pending() || events.busy()) begin
-      syntax("latency armed with words still in flight");
-      return;
-    end
     events.stamps.delete();
     sink.stamps.delete();
     events.stamping = 1'b1;
