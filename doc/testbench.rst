@@ -553,3 +553,129 @@ CRYSTALS_PER_RING, NEAR_MIN, RING_DIFF_MAX, TOF_RECIP and DELAY, and changes
 them only while the unit is idle. Every pair item is compared in the fields
 that its kind defines, and the counter pulses of each class are summed and
 compared at the end of every phase.
+
+6 Motion Corrector Testbench
+============================
+
+6.1 Structure
+-------------
+
+The motion corrector testbench ``tb_motion`` drives ``ao_motion`` through its
+ports only. It replays a case written by the motion model and compares every
+output word in order, every register and counter read, the latency of the
+words it is asked to time and the words taken while the output is held, all
+against values in the case. Expected values never come from the design.
+
+The testbench is built from plain classes in the package
+``ao_motion_tb_pkg``. The scoreboard and the AXI4-Lite master are those of the
+kernel's testbench. The components are listed below.
+
+.. table:: Motion testbench components
+
+   ====================== ======================================================
+   Class                  Job
+   ====================== ======================================================
+   ``ao_motion_driver``   one each for ``s_axis_event`` and ``s_axis_pose``, in
+                          the background with random tvalid gaps, a word held
+                          on the bus until it is taken
+   ``ao_motion_sink``     ``m_axis_event`` with random or scripted tready
+                          back-pressure, compares each word with its list
+   ``ao_axil_master``     AXI4-Lite writes and reads with random delays
+   ``ao_motion_script``   reads the case script and runs its commands in order
+   ``ao_scoreboard``      counts passed checks and errors
+   ====================== ======================================================
+
+Besides the list compare, the sink checks the CRC-8 over bits 127:8 and the
+sequence count of every word it takes, which starts at zero after reset and
+advances by one with every word.
+
+The checker ``ao_motion_port_checker`` is bound to ``ao_motion``. It holds the
+rules of the sorter's port checker (section 5.1) for the three streams and the
+register port, and adds one: two pose words are taken at least four cycles
+apart. Its failures count into the summary.
+
+The first register access of a script, and the first after every ``reset``,
+is offered without a gap, so that it lands in the release cycle after the
+reset, when every ready output must still be low.
+
+6.2 Case Format
+---------------
+
+A motion case is a folder written by the model from a JSON file of
+``dv/tests/cases`` (``motion_<name>.json``) with the command below. It holds
+the script ``script.txt``, its data files and ``summary.json`` with the
+model's counts and, for the precision case, its figures.
+
+.. code-block:: text
+
+   PYTHONPATH=dv/model python3 -m ao_model.motion.gen_case \
+       dv/tests/cases/motion_<name>.json OUTDIR --seed N
+
+The script follows the rules of section 5.2. The commands are listed below.
+
+.. table:: Motion script commands
+
+   =============================== =============================================
+   Command                         Action
+   =============================== =============================================
+   ``write ADDR DATA STRB RESP``   AXI4-Lite write with byte strobes STRB (one
+                                   hex digit), expect BRESP = RESP
+   ``read ADDR DATA MASK RESP``    AXI4-Lite read, expect (RDATA & MASK) = DATA
+                                   and RRESP = RESP
+   ``poll ADDR DATA MASK LIMIT``   read until (RDATA & MASK) = DATA with OKAY,
+                                   error after LIMIT cycles
+   ``irq LEVEL``                   compare ``irq`` with LEVEL after one edge
+   ``events SEG [nogap]``          queue ``events_<SEG>.hex`` on
+                                   ``s_axis_event`` and go on at once
+   ``poses SEG [nogap]``           queue ``poses_<SEG>.hex`` on ``s_axis_pose``
+                                   and go on at once
+   ``wait_events``                 wait until every queued event word was taken
+   ``wait_poses``                  wait until every queued pose word was taken
+   ``wait_cycles N``               wait N cycles
+   ``expect SEG``                  append ``out_<SEG>.hex`` to the expected list
+   ``expect_done LIMIT``           wait until the list was received, error after
+                                   LIMIT cycles
+   ``stall PERCENT``               percent of cycles with tready low (100 holds
+                                   it low), and the start of the count that
+                                   ``held`` checks
+   ``held WORDS LIMIT``            wait until an event word has been held on the
+                                   bus for 256 cycles, then expect at least
+                                   WORDS words taken since ``stall``
+   ``latency CYCLES``              from now to the next ``expect_done``, every
+                                   event word taken must show its output word
+                                   with tvalid exactly CYCLES cycles later
+   ``reset N``                     hold ``aresetn`` low for N cycles, drop the
+                                   queued words and the rest of the list,
+                                   release it and wait 2 cycles
+   ``deposit K VALUE``             write VALUE (48 bits) into the flops of
+                                   counter K at the next falling edge
+   ``measure_start``               start counting event words taken and cycles
+   ``measure_stop MIN``            print event words taken a cycle since
+                                   ``measure_start``, error below MIN
+   ``end``                         expect the list received and both queues
+                                   taken, wait 64 cycles for stray words and
+                                   finish
+   =============================== =============================================
+
+Event and output files hold one 32-digit word a line and pose files one
+64-digit word a line. Every file named by a command must exist. ``held``
+checks a lower bound because the specification fixes the FIFO's size but
+not the stage that holds a word once it is read. The count is printed, so
+that a run shows how far past the bound the input stops. A latency pair is
+the cycle of the input transfer and the first cycle in which the output word
+shows tvalid, and the number of pairs must match.
+
+A deposit needs the name of the counter flops, which only the design knows.
+It is built only with ``AO_TB_DEPOSIT``, under the name in
+``AO_TB_COUNTER_FLOP(k)``, and without it a ``deposit`` fails.
+
+6.3 Running
+-----------
+
+The testbench is compiled after ``rtl/motion.f`` and the block's bound
+checkers ``dv/checkers/motion_checkers.f`` where they exist, with
+``dv/motion/tb_motion.f``. It holds ``aresetn`` low for 8 cycles at the start
+and runs the script from the second cycle after the release. The runner's
+test kind ``motion`` writes the case named by ``case=`` on the test's seed and
+runs it, with the settings and run-time options of a sorter test (section
+5.3). Its random start state is taken in ``ao_motion``.

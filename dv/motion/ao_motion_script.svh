@@ -477,22 +477,27 @@ class ao_motion_script;
     stall_taken    = events.taken;
   endtask
 
-  // With the output held since the last 'stall', the event input must come
-  // to a stop with exactly WORDS words taken since then
+  // With the output held since the last 'stall', the event input must stop
+  // only once the FIFO is full, after at least WORDS words. The specification
+  // leaves open whether the word read from the FIFO into the output stage
+  // frees its entry, so the count is a lower bound and is printed.
   task automatic cmd_held();
     longint unsigned words;
     longint unsigned limit;
     longint unsigned start;
+    longint unsigned taken;
     if (!arity(2, 2) || !arg_dec(1, words) || !arg_dec(2, limit)) return;
     start = sys.cycle;
     while (events.held_cycles < HELD_CYCLES && sys.cycle - start <= limit) @(posedge sys.aclk);
+    taken = events.taken - stall_taken;
     if (events.held_cycles < HELD_CYCLES) begin
       sb.fail($sformatf("event input not held for %0d cycles within %0d cycles, %0d words taken",
-                        HELD_CYCLES, limit, events.taken - stall_taken));
+                        HELD_CYCLES, limit, taken));
       return;
     end
-    sb.check(events.taken - stall_taken == words, $sformatf(
-             "event input held after %0d words, expected %0d", events.taken - stall_taken, words));
+    $display("HELD event input stopped after %0d words, at least %0d expected", taken, words);
+    sb.check(taken >= words, $sformatf(
+             "event input held after %0d words, expected at least %0d", taken, words));
   endtask
 
   // ---------------------------------------------------------------------------
