@@ -270,8 +270,15 @@ def build_marks(session, desc):
     session.model.run = False
     session.emit("poses", seg)
     session.wait_poses()
+    # The selection has ended, but the event input stays closed until RUN is
+    # set again, so the words behind the mark are held at the port
+    session.wait_cycles(200)
+    session.emit("read", "%03x" % fd.REG["STATUS"], "%08x" % 0, "%08x" % fd.STATUS_WAITING,
+                 fd.OKAY)
+    session.run()
     session.expect_done()
     session.wait_idle()
+    session.stop()
     session.read("POSE_TIME_LO")
     return close(session)
 

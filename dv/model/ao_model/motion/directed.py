@@ -186,6 +186,17 @@ def build_pose_checks(session, desc):
     expect_counter(session, "POSES_LOST", 3)
     session.read("POSE_TIME_LO")
     session.read("POSE_TIME_HI")
+
+    session.comment("a mark that empties the queue and waits it out")
+    session.write("POSE_WAIT", 200, expect=fd.OKAY)
+    session.expect()
+    session.run()
+    session.events(number.events([wd.time_marker(70)] + cases.some_events(session, scanner, 20)),
+                   late_marks={0})
+    session.drain()
+    expect_counter(session, "POSE_LATE", 1)
+    session.read("STICKY")
+    session.read("POSE_TIME_LO")
     return cases.close(session)
 
 
@@ -229,7 +240,7 @@ def build_full_queue(session, desc):
     session.read("STATUS")
     session.events(number.events([wd.time_marker(mark)] + cases.some_events(session, scanner, 30)))
     session.wait_events()
-    session.expect_done()
+    session.wait_idle()
     session.read("STATUS")
     session.read("POSE_TIME_LO")
     expect_counter(session, "POSES_APPLIED", 1)
@@ -308,9 +319,66 @@ def build_stall_full(session, desc):
     return cases.close(session)
 
 
+# -----------------------------------------------------------------------------
+# Sequence rules of the event stream
+# -----------------------------------------------------------------------------
+def build_sequence(session, desc):
+    cases = _cases()
+    scanner = cases.start(session, desc)
+    session.write("RESYNC_LENGTH", 3, expect=fd.OKAY)
+    pool = iter(cases.some_events(session, scanner, 200))
+
+    def word(seq, marker=False):
+        body = wd.subset_marker(seq) if marker else next(pool)
+        return fd.seal_event(body, seq)
+
+    def bad(seq):
+        return word(seq) ^ (1 << 90)
+
+    session.comment("a gap, stale runs broken and carried over CRC failures, a resync")
+    words = [word(s) for s in range(20)]
+    words += [word(s) for s in range(25, 31)]                 # five lost
+    words += [word(10), word(11), word(12, marker=True)]      # stale run of three
+    words += [word(13)]                                       # a fourth: resync
+    words += [word(s) for s in range(14, 18)]
+    words += [word(200), bad(18), word(201), word(202)]       # run carried over a CRC
+    words += [word(230)]                                      # a new run of one
+    words += [word(19), word(21)]                             # in order, one lost
+    words += [bad(22), word(23)]                              # CRC takes its slot
+    session.expect()
+    session.run()
+    session.events(words)
+    session.drain()
+    for name, value in (("WORDS_LOST", 6), ("STALE", 7), ("RESYNCS", 1), ("CRC", 2)):
+        expect_counter(session, name, value)
+    session.read("STATUS")
+    session.read("STICKY")
+
+    session.comment("RESYNC: the next good word seeds the count again")
+    session.write("CTRL", fd.CTRL_RESYNC, expect=fd.OKAY)
+    session.read("STATUS")
+    session.expect()
+    session.run()
+    session.events([bad(7), word(200), word(201), word(203)])
+    session.drain()
+    expect_counter(session, "WORDS_LOST", 7)
+    expect_counter(session, "CRC", 3)
+
+    session.comment("RESYNC_LENGTH of one: the second stale word in a row resynchronizes")
+    session.write("RESYNC_LENGTH", 1, expect=fd.OKAY)
+    session.expect()
+    session.run()
+    session.events([word(204), word(150), word(151), word(40), word(41)])
+    session.drain()
+    expect_counter(session, "RESYNCS", 3)
+    expect_counter(session, "STALE", 9)
+    return cases.close(session)
+
+
 BUILDERS = {
     "precision": build_precision,
     "pose_checks": build_pose_checks,
     "full_queue": build_full_queue,
     "stall_full": build_stall_full,
+    "sequence": build_sequence,
 }
