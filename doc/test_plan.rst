@@ -721,3 +721,131 @@ No bin was missed and none is excluded. With the 37 bins of the sorter
 (section 8), the CI run hit 169 of 169. The whole suite, kernel and sorter
 together, was not run through ``make coverage`` after the sorter rows were
 added.
+
+9 Motion Corrector
+==================
+
+The motion corrector is verified against its own model, which is written from
+the Anchoveta-OSEM Motion Corrector Specification without sight of the RTL.
+The model writes every case, and the motion testbench replays it through the
+ports of ``ao_motion`` (Anchoveta-OSEM Top Testbench, section 6). Every output
+word, its order, every register and counter read, the latency and the words
+taken against a held output are compared with the model's values. Only the
+pose wait depends on cycles, so a case that lets a wait run out feeds the
+late poses after the wait has ended, and every other case sends its poses
+ahead of the marks that need them, with a pose later than every mark.
+
+9.1 Tests
+---------
+
+The motion rows of the suite are listed below. Each case runs with 20 % valid
+gaps on both inputs and 20 % ready stalls on the output, at the reset
+geometry, unless the table or the case's own ``stall`` commands say
+otherwise.
+
+.. table:: Motion suite
+
+   ============================== ===========================================================
+   Test                           Stimulus and checks
+   ============================== ===========================================================
+   motion_smoke                   1,000 events from a cylinder source under smooth head
+                                  motion, four time marks, two poses a mark, every counter
+   motion_identity                every 64th in-ring index of crystal A against every index
+                                  of crystal B at 1,024 crystals, ring pairs and TOF bins
+                                  cycled, lines within FOV_RADIUS only, output bit-identical
+                                  to the input
+   motion_identity_sweep          the same over every in-ring pair (746,496 events after the
+                                  lines outside FOV_RADIUS), ring pairs cycled through all
+                                  128 x 128 combinations, no gaps and no stalls
+   motion_identity_random         5,000 source events with identity poses at ten marks,
+                                  output bit-identical to the input
+   motion_smooth                  6,000 events under smooth head motion, 24 marks
+   motion_random_poses            6,000 events under random poses of up to 15 degrees and
+                                  30 mm, 30 marks
+   motion_geometry_small          a 196 mm scanner of 1,000 crystals, 100 rings, 1.5 mm pitch,
+                                  1 mm TOF bins, PHI0 of 0.3 turn, FOV_RADIUS 0.95 RADIUS
+   motion_precision               18,000 uniform crystal pairs under 12 random poses at
+                                  FOV_RADIUS 0.95 RADIUS; the model's share of values near a
+                                  boundary and worst error go into the case summary
+   motion_edges                   identity lines at 45 degrees, at in-ring indices 0 and
+                                  N - 1 and within 2 mm of FOV_RADIUS, equal in-ring indices
+                                  under a 15 degree tilt, endpoints pushed past the first
+                                  and last ring, a 300 mm shift that misses the field of view
+                                  and the cylinder, TOF moved past TOF_LIMIT, half a crystal
+                                  about the axis (angle wrap at 0 and N - 1), a quarter turn
+                                  (lines parallel to the axes)
+   motion_marks                   a mark with an empty queue and POSE_WAIT = 0, several poses
+                                  pending, 14 poses offered to the queue of 8, two marks back
+                                  to back that both change the pose after an idle gap with
+                                  an event just ahead, a wait that runs out and its late pose
+                                  applied at the next mark, a pose at exactly the mark's time,
+                                  RUN cleared while a mark waits
+   motion_full_queue              a mark that finds the queue full and five poses held at the
+                                  port, and a full queue whose head is later than the mark
+   motion_pose_checks             poses at the same and an earlier time, at and just past the
+                                  norm limit on both sides, reserved kinds, a CRC failure and
+                                  a sequence gap ahead of one mark; POSE_CLEAR and a first pose
+                                  that passes the order check, a later pose across the time
+                                  wrap; RESYNC of the pose stream; a mark that empties the
+                                  queue and whose wait runs out
+   motion_sequence                the event stream's sequence rules: a gap, stale runs with a
+                                  marker among them, a resynchronization at RESYNC_LENGTH = 3,
+                                  a stale run carried over a CRC failure, a CRC failure that
+                                  takes its slot, RESYNC and a new seed, RESYNC_LENGTH = 1
+   motion_stall                   3,000 events under random poses with 70 % output stalls
+   motion_stall_full              the output held until the event input stops, with MISS
+                                  drops, subset markers and CRC rejects among the words, the
+                                  input held only once the FIFO's 128 words are written;
+                                  a second fill with marks and poses
+   motion_reset                   reset in mid-stream with poses pending, accesses in the
+                                  first cycle after reset, a fresh acquisition
+   motion_run_pause               RUN cleared three times with words in flight
+   motion_registers               reset values, every configuration register at random
+                                  values and at its limits, byte strobes, writes refused
+                                  while RUN is one, read-only and unmapped addresses, irq
+   motion_counters                counters deposited just below saturation and below a carry
+                                  and counted over them, the high-word latch, COUNTER_CLEAR
+   motion_robust                  5 % of words faulted in each event and each pose reject
+                                  class, every counter equal to the number injected, the
+                                  output equal to the clean stream's
+   motion_latency                 one event and one marker, each shown exactly 96 cycles
+                                  after its transfer, no output stalls
+   motion_throughput              20,000 events with 40 marks and poses ahead of them, no
+                                  gaps, output always ready, at least 0.98 words taken a
+                                  cycle
+   motion_smoke_xinit             motion_smoke from a random start state, seed 3
+   motion_reset_xinit             motion_reset from a random start state, seed 4
+   motion_smoke_stall             motion_smoke with 60 % valid gaps and 60 % ready stalls
+   ============================== ===========================================================
+
+``make regress`` also reruns motion_random_poses on new seeds.
+
+9.2 Cover Points
+----------------
+
+The motion corrector's cover points are covergroups in ``ao_motion_cover``,
+which is bound to ``ao_motion`` in the coverage build and sees the ports
+alone. A counter event counts as reached when a low-word read of its counter
+returns a nonzero value that differs from the last read of it, as for the
+sorter. The groups are listed below.
+
+.. table:: Motion covergroups
+
+   ================== ============================================================================
+   Group              Bins
+   ================== ============================================================================
+   cg_motion_inputs   an event, a subset marker and a time mark taken; the event input held
+                      against a low tready; a pose taken; the pose input held; two time marks
+                      taken back to back; a time mark right behind an event that ended an idle
+                      gap of 32 cycles; a time mark at exactly the time of a pose taken before
+   cg_motion_outputs  the output held against a low tready; an event and a marker written; the
+                      event input and the output both held for 200 cycles (FIFO full)
+   cg_motion_counters each of the 22 counters
+   cg_motion_control  a refused write; a write with partial byte strobes; a high-word read right
+                      after the low word of the same counter; irq high; STATUS read with a mark
+                      waiting; STATUS read with the pose queue full; RUN cleared after a STATUS
+                      read showed a mark waiting; each STICKY bit read as set
+   cg_motion_release  a register access offered in the release cycle after a reset
+   cg_motion_reset    reset within 128 cycles of an event word taken or with an output word
+                      waiting; reset with poses taken since the last time mark
+   ================== ============================================================================

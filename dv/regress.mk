@@ -3,7 +3,7 @@
 # =============================================================================
 SEEDS         ?= 3
 SEED_FIRST    ?= 101
-REGRESS_TESTS ?= top_long_random,sorter_long_random
+REGRESS_TESTS ?= top_long_random,sorter_long_random,motion_random_poses
 REGRESS_BUILD ?= build/regress
 
 REGRESS_SEED_LIST = $(shell seq -s, $(SEED_FIRST) $$(($(SEED_FIRST) + $(SEEDS) - 1)))
