@@ -803,6 +803,9 @@ otherwise.
    motion_registers               reset values, every configuration register at random
                                   values and at its limits, byte strobes, writes refused
                                   while RUN is one, read-only and unmapped addresses, irq
+   motion_register_meet           60 register writes, each with a read of the same register
+                                  offered at once, so that reads are taken before, on and
+                                  after the write's edge, and W1C writes of STICKY
    motion_counters                counters deposited just below saturation and below a carry
                                   and counted over them, the high-word latch, COUNTER_CLEAR
    motion_robust                  5 % of words faulted in each event and each pose reject

@@ -624,6 +624,10 @@ The script follows the rules of section 5.2. The commands are listed below.
                                    and RRESP = RESP
    ``poll ADDR DATA MASK LIMIT``   read until (RDATA & MASK) = DATA with OKAY,
                                    error after LIMIT cycles
+   ``rw WADDR WDATA STRB RADDR``   AXI4-Lite write and read offered at once,
+   ``OLD NEW``                     expect OKAY on both and OLD when the read's
+                                   address was taken no later than the edge of
+                                   the write's later transfer, NEW otherwise
    ``irq LEVEL``                   compare ``irq`` with LEVEL after one edge
    ``events SEG [nogap]``          queue ``events_<SEG>.hex`` on
                                    ``s_axis_event`` and go on at once

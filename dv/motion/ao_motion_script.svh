@@ -40,6 +40,11 @@ class ao_motion_script;
   // Output stall
   longint unsigned          stall_taken;
 
+  // Reads of a write and read pair that saw the old and the new value
+  int unsigned              rw_before;
+  int unsigned              rw_same;
+  int unsigned              rw_after;
+
   localparam int unsigned RELEASE_CYCLES = 2;
   localparam int unsigned COUNTERS = 22;
   localparam int unsigned DRAIN_CYCLES = 64;
@@ -63,6 +68,9 @@ class ao_motion_script;
     measuring       = 1'b0;
     timing          = 1'b0;
     stall_taken     = 0;
+    rw_before       = 0;
+    rw_same         = 0;
+    rw_after        = 0;
     line_no         = 0;
   endfunction
 
@@ -397,6 +405,71 @@ class ao_motion_script;
     end
   endtask
 
+  // A write and a read offered together. The read returns the value before
+  // the write when its address was taken no later than the edge of the
+  // write's later transfer, and the value after it otherwise.
+  task automatic cmd_rw();
+    logic [255:0] waddr;
+    logic [255:0] wdata;
+    logic [255:0] strb;
+    logic [255:0] raddr;
+    logic [255:0] old_value;
+    logic [255:0] new_value;
+    logic [ 31:0] want;
+    logic [ 31:0] data;
+    logic [  1:0] wresp;
+    logic [  1:0] rresp;
+    bit           waborted;
+    bit           raborted;
+    bit           read_first;
+
+    if (!arity(
+            6, 6
+        ) || !arg_hex(
+            1, 3, waddr
+        ) || !arg_hex(
+            2, 8, wdata
+        ) || !arg_hex(
+            3, 1, strb
+        ) || !arg_hex(
+            4, 3, raddr
+        ) || !arg_hex(
+            5, 8, old_value
+        ) || !arg_hex(
+            6, 8, new_value
+        ))
+      return;
+    after_reset = 1'b0;
+    fork
+      axil.write(16'(waddr[11:0]), wdata[31:0], strb[3:0], wresp, waborted);
+      axil.read(16'(raddr[11:0]), data, rresp, raborted);
+    join
+    if (waborted || raborted) begin
+      sb.fail("write and read lost to reset");
+      return;
+    end
+    read_first = axil.ar_time <= axil.write_time;
+    want   = read_first ? old_value[31:0] : new_value[31:0];
+    if (axil.ar_time == axil.write_time) rw_same++;
+    else if (read_first) rw_before++;
+    else rw_after++;
+    sb.check(wresp === RESP_OKAY && rresp === RESP_OKAY && data === want, $sformatf(
+             "write %03h <- %08h with read %03h %s it: %08h %s/%s, expected %08h",
+             waddr[11:0],
+             wdata[31:0],
+             raddr[11:0],
+             read_first ? "no later than" : "after",
+             data,
+             resp_name(
+                 wresp
+             ),
+             resp_name(
+                 rresp
+             ),
+             want
+             ));
+  endtask
+
   // The testbench top writes the counter flops at the next falling edge
   task automatic cmd_deposit();
     longint unsigned         index;
@@ -614,6 +687,9 @@ class ao_motion_script;
              "%0d event words and %0d poses never taken", events.queue.size(), poses.queue.size()));
     if (timing) check_latency();
     if (measuring) syntax("measure_start without measure_stop");
+    if (rw_before + rw_same + rw_after != 0)
+      $display("RW %0d reads taken before the write's edge, %0d on it and %0d after it",
+               rw_before, rw_same, rw_after);
     repeat (DRAIN_CYCLES) @(posedge sys.aclk);
     ended = 1'b1;
   endtask
@@ -623,6 +699,7 @@ class ao_motion_script;
       "write":         cmd_write();
       "read":          cmd_read();
       "poll":          cmd_poll();
+      "rw":            cmd_rw();
       "irq":           cmd_irq();
       "deposit":       cmd_deposit();
       "events":        cmd_events();

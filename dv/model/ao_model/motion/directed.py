@@ -375,10 +375,48 @@ def build_sequence(session, desc):
     return cases.close(session)
 
 
+# -----------------------------------------------------------------------------
+# A register write and a read offered together
+# -----------------------------------------------------------------------------
+def build_register_meet(session, desc):
+    """Write and read pairs on one register, offered at once with random
+    gaps, so that the read lands before, on and after the write's edge."""
+    cases = _cases()
+    cases.start(session, desc)
+    rng = session.rng
+    model = session.model
+    names = ["RADIUS", "PHI0", "IRQ_ENABLE", "POSE_WAIT", "TOF_LIMIT", "NORM_TOL"]
+
+    def rw(name, data, strb=0xF):
+        addr = fd.REG[name]
+        _, old = model.read(addr)
+        if model.write(addr, data, strb) != fd.OKAY:
+            raise CaseError("write of %s refused" % name)
+        _, new = model.read(addr)
+        session.emit("rw", "%03x" % addr, "%08x" % data, "%x" % strb, "%03x" % addr,
+                     "%08x" % old, "%08x" % new)
+
+    session.comment("configuration and interrupt enable")
+    for _ in range(desc.get("pairs", 48)):
+        name = names[int(rng.integers(len(names)))]
+        rw(name, int(rng.integers(0, 1 << 32)), int(rng.choice([0xF, 0xF, 0x3, 0xC, 0x1])))
+    session.write("IRQ_ENABLE", 0, expect=fd.OKAY)
+
+    session.comment("STICKY cleared while read, then set again by a refused write")
+    for _ in range(desc.get("sticky_pairs", 12)):
+        session.write(0x01C, 0, expect=fd.SLVERR)
+        rw("STICKY", fd.STICKY_CONFIG_ERROR)
+    session.write(0x01C, 0, expect=fd.SLVERR)
+    session.read("STICKY")
+    session.configure(cases.scanner_of(desc).registers())
+    return cases.close(session)
+
+
 BUILDERS = {
     "precision": build_precision,
     "pose_checks": build_pose_checks,
     "full_queue": build_full_queue,
     "stall_full": build_stall_full,
     "sequence": build_sequence,
+    "register_meet": build_register_meet,
 }
