@@ -7,6 +7,7 @@ import math
 import numpy as np
 
 from .. import words as wd
+from . import directed
 from . import fields as fd
 from . import numerics as nm
 from . import stream as st
@@ -269,8 +270,15 @@ def build_marks(session, desc):
     session.model.run = False
     session.emit("poses", seg)
     session.wait_poses()
+    # The selection has ended, but the event input stays closed until RUN is
+    # set again, so the words behind the mark are held at the port
+    session.wait_cycles(200)
+    session.emit("read", "%03x" % fd.REG["STATUS"], "%08x" % 0, "%08x" % fd.STATUS_WAITING,
+                 fd.OKAY)
+    session.run()
     session.expect_done()
     session.wait_idle()
+    session.stop()
     session.read("POSE_TIME_LO")
     return close(session)
 
@@ -547,6 +555,7 @@ BUILDERS = {
 def generate(desc, outdir):
     session = Session(desc, outdir)
     kind = desc.get("kind", "generated")
-    if kind not in BUILDERS:
+    builders = dict(BUILDERS, **directed.BUILDERS)
+    if kind not in builders:
         raise CaseError("unknown motion case kind %s" % kind)
-    return BUILDERS[kind](session, desc)
+    return builders[kind](session, desc)
