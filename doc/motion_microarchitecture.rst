@@ -535,7 +535,8 @@ is a flop loaded with the next STICKY and IRQ_ENABLE values, so it follows
 them without a cycle of delay. The block is idle when scr_idle, pose_idle and
 fmt_idle are all high, and each of them is low while a counter pulse of its
 unit is still in its register, so the counters balance whenever the block is
-idle.
+idle. Counter k is held in the flops ``u_regs.g_counter[k].count_q``, which
+the testbench writes to start a count near saturation.
 
 5.5 Control choices
 -------------------

@@ -52,6 +52,9 @@ module ao_motion_checker #(
   wire [63:0] pose_fates = 64'(count[AO_CM_POSES_ACCEPTED]) + 64'(count[AO_CM_POSE_CRC]) +
       64'(count[AO_CM_POSE_FORMAT]) + 64'(count[AO_CM_POSE_ORDER]) + 64'(count[AO_CM_POSE_NORM]);
 
+  // A counter deposit sets one counter far from the others, so a build that
+  // deposits leaves the balance to the other cases.
+`ifndef AO_TB_DEPOSIT
   a_word_balance :
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> 64'(count[AO_CM_WORDS_RECEIVED]) == word_fates);
@@ -59,6 +62,7 @@ module ao_motion_checker #(
   a_pose_balance :
   assert property (@(posedge clk) disable iff (!rst_n)
       idle |-> 64'(count[AO_CM_POSES_RECEIVED]) == pose_fates);
+`endif
 
   a_marks_written :
   assert property (@(posedge clk) disable iff (!rst_n)

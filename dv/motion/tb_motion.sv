@@ -127,7 +127,7 @@ module tb_motion;
   // new value. Without AO_TB_DEPOSIT the deposit stays pending and fails.
 `ifdef AO_TB_DEPOSIT
 `ifndef AO_TB_COUNTER_FLOP
-`define AO_TB_COUNTER_FLOP(k) u_dut.u_regs.g_counter[k].g_flop.count_q
+`define AO_TB_COUNTER_FLOP(k) u_dut.u_regs.g_counter[k].count_q
 `endif
   localparam int COUNTERS = 22;
 
