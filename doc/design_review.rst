@@ -108,3 +108,47 @@ covers it. A proof is named as ``make formal`` with its task.
          COUNTER_CLEAR in mid-run breaks the counter           is zero and the block is empty.                sorter_registers (clear while
          balance.                                                                                             busy refused)
    ===== ============================================ ======== ============================================== ===============================
+
+3 Motion Corrector
+==================
+
+The motion corrector plan was reviewed by one reviewer who read the
+requirements, the plan and the kernel's word and screen rules. Each finding
+below was checked against the plan and fixed there before the specification
+was written.
+
+.. table:: Motion corrector review findings
+
+   ===== ============================================ ======== ============================================== ===============================
+   No.   Failing case                                 Severity Fix                                            Covered by
+   ===== ============================================ ======== ============================================== ===============================
+   MC1   POSE_DEPTH = 4 and the tracker ahead with    high     While a mark waits, poses up to its time are   motion_full_queue (full queue,
+         poses at 100 to 600. Poses 100 to 400 fill            popped one by one as they reach the head,      five poses held at the port),
+         the queue and hold 500 and 600 at the port.           keeping the newest as the candidate, so the    motion_marks (14 poses offered
+         A mark at 550 waits for a pose that can't             queue drains. The candidate is applied only    to a queue of 8), make formal
+         enter, times out and applies 400 where 500            when the mark leaves.                          (motion mark wait bound)
+         was due.
+   MC2   After an idle gap, an event is issued on     high     A count per bank of the words between the      motion_marks (two marks back to
+         bank 0 and is still ahead of the transform            screen and the bank read stage. A mark waits   back after an idle gap with an
+         stages when two marks follow that flip to             until the other bank's count is zero.          event just ahead), make formal
+         bank 1 and back to bank 0. The second mark                                                           (motion bank ownership)
+         writes bank 0 and the event is moved by the
+         new pose.
+   MC3   A chord of two crystals in one ring, moved   high     A moved line must pass within FOV_RADIUS of    motion_edges (lines within 2 mm
+         to a few nanometres inside the cylinder: the          the axis, tested without a divide, or it is    of FOV_RADIUS, lines missing
+         float and fixed-point paths disagree on the           dropped as MISS. FOV_RADIUS is bounded by      the cylinder), motion_precision,
+         drop, and near tangency no format meets the           the specification so that the formats meet     unit_motion_intersect
+         precision target.                                     the target.
+   MC4   Crystals (ring 30, index 10) and (ring 90,   medium   The sentence that dropped equal in-ring        motion_edges (equal in-ring
+         index 10) tilted 15 degrees about x form a            indices is gone. The test on the moved line    indices under a 15 degree tilt)
+         valid moved LOR, while the plan said equal            decides.
+         in-ring indices are always a MISS.
+   MC5   A mark waits for a pose and the host clears  medium   RUN = 0 closes the event input at once and     motion_marks (RUN cleared while
+         RUN. Both inputs close, the pose that would           the pose input only once no mark waits.        a mark waits), motion_run_pause
+         end the wait is refused, and after POSE_WAIT
+         the mark applies an older pose.
+   ===== ============================================ ======== ============================================== ===============================
+
+Two budget remarks were folded in without a finding: the output FIFO's depth
+counts its own write-to-read latency, and two CORDIC iterations in one stage
+leave almost no margin at 384 MHz, so the CORDICs take one iteration a stage.
