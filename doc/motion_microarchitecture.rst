@@ -493,9 +493,10 @@ writes the bank in its last cycle and goes to DONE directly. Each bank has a
 by end_bank_release. The screen issues no word while a mark waits, so a count
 read as zero cannot be raised before the write.
 
-A mark reaches DONE at most POSE_WAIT + P + 29 cycles after scr_mark_valid
-rises, with P the number of poses popped for it. The bound is asserted with
-one cycle of margin.
+A mark reaches DONE at most POSE_WAIT + P + 28 cycles after scr_mark_valid
+rises, with P the number of poses popped for it. The selection takes at most
+POSE_WAIT + P + 1 cycles, the last word of the other bank passes stage 27
+within 27 cycles of the mark, and DONE follows the bank write.
 
 5.3 Output unit
 ---------------

@@ -151,7 +151,7 @@ module ao_motion_pose_checker #(
 
   // The wait ends within POSE_WAIT cycles with the queue empty, one cycle
   // for each pose popped, and the drain of the other bank.
-  localparam integer WAIT_SLACK = READ_STAGE + 3;
+  localparam integer WAIT_SLACK = READ_STAGE + 1;
 
   integer waited;
   integer popped;
