@@ -527,7 +527,9 @@ and stage 92 for fmt_idle.
 -------------
 
 The registers use ``ao_axil_slave`` with a read latency of one and follow the
-counter and latch scheme of the sorter. Every counter adds its amount in one
+counter and latch scheme of the sorter. Counter k of the register map is the
+48-bit flop ``u_regs.g_counter[k].count_q`` of ``ao_motion``, which a
+testbench can deposit to reach the top of a counter. Every counter adds its amount in one
 cycle and saturates, so WORDS_LOST and POSES_LOST add up to 255 at once. irq
 is a flop loaded with the next STICKY and IRQ_ENABLE values, so it follows
 them without a cycle of delay. The block is idle when scr_idle, pose_idle and

@@ -52,17 +52,28 @@ module ao_motion_checker #(
   wire [63:0] pose_fates = 64'(count[AO_CM_POSES_ACCEPTED]) + 64'(count[AO_CM_POSE_CRC]) +
       64'(count[AO_CM_POSE_FORMAT]) + 64'(count[AO_CM_POSE_ORDER]) + 64'(count[AO_CM_POSE_NORM]);
 
+  // Saturation breaks the sums, and a testbench that deposits a value near
+  // the top of a counter stands in for counts the balance never saw, so the
+  // balance is checked while every counter is below 2^47.
+  reg [COUNTERS-1:0] high;
+
+  always @(*) begin
+    for (int k = 0; k < COUNTERS; k++) high[k] = count[k][COUNTER_W-1];
+  end
+
+  wire balanced = idle && (high == '0);
+
   a_word_balance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> 64'(count[AO_CM_WORDS_RECEIVED]) == word_fates);
+      balanced |-> 64'(count[AO_CM_WORDS_RECEIVED]) == word_fates);
 
   a_pose_balance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> 64'(count[AO_CM_POSES_RECEIVED]) == pose_fates);
+      balanced |-> 64'(count[AO_CM_POSES_RECEIVED]) == pose_fates);
 
   a_marks_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idle |-> count[AO_CM_TIME_MARKS] <= count[AO_CM_MARKERS_WRITTEN]);
+      balanced |-> count[AO_CM_TIME_MARKS] <= count[AO_CM_MARKERS_WRITTEN]);
 
 endmodule
 
