@@ -496,9 +496,10 @@ writes the bank in its last cycle and goes to DONE directly. Each bank has a
 by end_bank_release. The screen issues no word while a mark waits, so a count
 read as zero cannot be raised before the write.
 
-A mark reaches DONE at most POSE_WAIT + P + 29 cycles after scr_mark_valid
-rises, with P the number of poses popped for it. The bound is asserted with
-one cycle of margin.
+A mark reaches DONE at most POSE_WAIT + P + 28 cycles after scr_mark_valid
+rises, with P the number of poses popped for it. The selection takes at most
+POSE_WAIT + P + 1 cycles, the last word of the other bank passes stage 27
+within 27 cycles of the mark, and DONE follows the bank write.
 
 5.3 Output unit
 ---------------
@@ -529,14 +530,15 @@ and stage 92 for fmt_idle.
 -------------
 
 The registers use ``ao_axil_slave`` with a read latency of one and follow the
-counter and latch scheme of the sorter. Every counter adds its amount in one
+counter and latch scheme of the sorter. Counter k of the register map is the
+48-bit flop ``u_regs.g_counter[k].count_q`` of ``ao_motion``, which a
+testbench can deposit to reach the top of a counter. Every counter adds its amount in one
 cycle and saturates, so WORDS_LOST and POSES_LOST add up to 255 at once. irq
 is a flop loaded with the next STICKY and IRQ_ENABLE values, so it follows
 them without a cycle of delay. The block is idle when scr_idle, pose_idle and
 fmt_idle are all high, and each of them is low while a counter pulse of its
 unit is still in its register, so the counters balance whenever the block is
-idle. Counter k is held in the flops ``u_regs.g_counter[k].count_q``, which
-the testbench writes to start a count near saturation.
+idle.
 
 5.5 Control choices
 -------------------
