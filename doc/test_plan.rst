@@ -852,3 +852,62 @@ sorter. The groups are listed below.
    cg_motion_reset    reset within 128 cycles of an event word taken or with an output word
                       waiting; reset with poses taken since the last time mark
    ================== ============================================================================
+
+9.3 Results
+-----------
+
+The motion rows of the suite were run with ``make sim-test`` and ``JOBS=1``
+at ``6b92de7``, with the block's bound checkers compiled in. Every row passed
+except motion_counters, which is listed as a known issue because the
+testbench does not yet know the name of the counter flops that its deposits
+write. The whole set took 2 min 38 s, of which motion_identity_sweep took
+about 60 s to write and 23 s to simulate. Its 746,496 events all left
+bit-identical. The figures that the cases measure are listed below.
+
+.. table:: Motion figures
+
+   ============================== ===================================== ==================
+   Figure                         Case                                  Value
+   ============================== ===================================== ==================
+   words taken a cycle            motion_throughput (minimum 0.98)      0.9937
+   latency, event and marker      motion_latency (specified 96)         96 and 96 cycles
+   words taken against a held     motion_stall_full (at least 136)      137
+   output
+   worst error of an unrounded    motion_precision (model)              7.4 x 10^-5 unit
+   value
+   kept values within 1/256 of a  motion_precision (model)              3.66 %
+   boundary
+   ============================== ===================================== ==================
+
+The stalled input stops one word past the bound, so one word is held outside
+the FIFO's 128 entries, which the specification allows. Twelve of the rows
+(motion_random_poses, motion_marks, motion_reset, motion_run_pause,
+motion_robust, motion_stall_full, motion_pose_checks, motion_smoke_stall,
+motion_edges, motion_precision, motion_full_queue and motion_sequence) also
+passed on seeds 101 to 103 through ``make regress``, before the block's bound
+checkers were added.
+
+``make coverage`` over the motion rows at the same commit gave the figures
+below for the motion files and the shared units that the block instantiates
+(``ao_axil_slave``, ``ao_ram_1r1w`` and ``ao_reset_sync``).
+
+.. table:: Motion coverage
+
+   ============================ ============ ======== ============ ========
+   File                         Lines        %        Branches     %
+   ============================ ============ ======== ============ ========
+   ``ao_motion_screen.v``       44 / 44      100.0    24 / 24      100.0
+   ``ao_motion_pose.v``         89 / 89      100.0    55 / 56      98.2
+   ``ao_motion_pose_matrix.v``  32 / 32      100.0    2 / 2        100.0
+   ``ao_motion_endpoint.v``     12 / 12      100.0    18 / 18      100.0
+   ``ao_motion_intersect.v``    28 / 28      100.0    14 / 14      100.0
+   ``ao_motion_rebin.v``        31 / 31      100.0    18 / 18      100.0
+   ``ao_motion_format.v``       12 / 12      100.0    24 / 24      100.0
+   ``ao_motion_regs.v``         155 / 155    100.0    61 / 62      98.4
+   arithmetic leaves and ROMs   215 / 216    99.5     12 / 12      100.0
+   shared units                 35 / 35      100.0    34 / 36      94.4
+   total                        653 / 654    99.8     262 / 266    98.5
+   ============================ ============ ======== ============ ========
+
+Of the 50 motion cover bins, 49 were hit. The missed bin is the SATURATED
+bit of STICKY, which only a counter deposit can reach (motion_counters).
