@@ -132,11 +132,11 @@ The figures of the verification runs are listed below.
                          exclusions                both blocks
    Cover points          every point of the test   169 of 169, both blocks   make coverage        met
                          plan
-   Mutants               30 one-line faults or     151 rows, 76 control,     make mutants-all     missed
-                         more per block, half      141 killed, 7 proved
-                         control, every survivor   equivalent, 2 waived, 1
-                         killed or proved, at most open (M126)
-                         two waived
+   Mutants               30 one-line faults or     every row killed or       make mutants-all     met
+                         more per block, half      proved equivalent but
+                         control, every survivor   the two waived (M60,
+                         killed or proved, at most M72); M126 killed by the
+                         two waived                normalizer checker
    Proofs                every task passes at the  45 of 45 tasks, 32 of the make formal          met
                          formal size, each with    kernel and 13 of the
                          its depth                 sorter
@@ -151,10 +151,10 @@ The figures of the verification runs are listed below.
 The coverage, proof and CI-share figures come from the CI run on a fresh
 clone of the release RTL (Anchoveta-OSEM Test Plan, section 6.2). The two
 branch points left are the only ones missed, one in the delayed window and
-one in the input screen. The mutant table misses its target by one open
-survivor (M126). Its zero exponent is now proved harmless in the ratio unit,
-the sens lane scale and the sens sweep, but not in the LOR setup. The CI
-share of 84 rows passes, because the open row is listed.
+one in the input screen. M126, the one survivor
+of release 1.1, is killed by a bound checker of the normalizer, which asserts
+that a zero result has a zero exponent, in ``top_smoke_4lane``, where the
+setup's axis normalizers see zero components.
 
 The proofs cover the four properties of the requirements, each as listed
 below with its tasks, engine and depth.
@@ -197,61 +197,43 @@ clock tree and port buffers.
    ===================== ========================= ========================= ==================== =======
    Target                Required                  Measured                  Make target          State
    ===================== ========================= ========================= ==================== =======
-   Full-size synthesis   synthesized with macros   +41 ps, 1,030,369 cells,  make synth           met
+   Full-size synthesis   synthesized with macros   +37 ps, 1,034,625 cells,  make synth           met
                          and timed at 384 MHz      9,229 macros
-   Recon synthesis, pnr  timed at 384 MHz          -16 ps, 637,240 cells,    make synth-pnr       missed
+   Recon synthesis, pnr  timed at 384 MHz          +22 ps, 641,612 cells,    make synth-pnr       met
                                                    109 macros
-   Sens synthesis, pnr   timed at 384 MHz          +57 ps, 418,397 cells,    make synth-sens-pnr  met
+   Sens synthesis, pnr   timed at 384 MHz          +2 ps, 420,474 cells,     make synth-sens-pnr  met
                                                    82 macros
-   Matching loop         two iterations within a   +465 ps (full size),      make synth           met
-                         cycle at 384 MHz          +617 ps (pnr size)        make synth-pnr
-   Routing               every net routed          every net routed, 0       make pnr             open
-                                                   antenna violations
-                                                   (recon, RTL before the
-                                                   precision rework)
-   Router DRC            no violation              0 after detailed route    make pnr             open
-                                                   (same layout)
-   Routed setup, WC      no negative slack at 384  +119.7 ps worst, TNS 0    make pnr             open
-                         MHz                       (same layout)
-   Routed hold, BC       no negative slack         +16.8 ps worst (same      make pnr             open
-                                                   layout)
-   Sens layout           as the recon build        not laid out, run stopped make pnr-sens        missed
-   Routed equivalence    routed netlist proved     same layout: 35 of 35     make equiv, make     open
-                         equal to the RTL          units and routed against  equiv-sens
-                                                   joined proved; release
-                                                   RTL: 36 of 36 recon and
-                                                   32 of 32 sens units
-                                                   proved, no routed netlist
-   Routed gate level     top_smoke_4lane and sens  top_smoke_4lane passed,   make gls, make       open
-                         pass from unknown values, 7,025 checks (same        gls-sens
-                         and every control output  layout); sens not run on
-                         is known after reset      a routed netlist; on the
-                                                   joined netlists of the
-                                                   release RTL sens passed
-                                                   (5,717 checks) and
-                                                   top_smoke_4lane had not
-                                                   finished
+   Matching loop         two iterations within a   +648 ps (full size),      make synth           met
+                         cycle at 384 MHz          +406 ps (pnr size)        make synth-pnr
+   Routing               every net routed          0 unrouted nets, 0        make pnr, make       met
+                                                   antenna violations, both  pnr-sens
+                                                   builds
+   Router DRC            no violation              0 after detailed route,   make pnr, make       met
+                                                   both builds               pnr-sens
+   Port delays           minimum and maximum on    0 ports without, both     make pnr, make       met
+                         every port                builds                    pnr-sens
+   Routed setup, WC      no negative slack at 384  recon +163.2 ps, sens     make pnr, make       met
+                         MHz                       +195.7 ps, TNS 0          pnr-sens
+   Routed hold, BC       no negative slack         recon +13.8 ps, sens      make pnr, make       met
+                                                   +13.9 ps                  pnr-sens
+   Routed equivalence    routed netlist proved     36 of 36 recon and 32 of  make equiv, make     met
+                         equal to the RTL          32 sens units, then each  equiv-sens
+                                                   routed netlist against
+                                                   its joined netlist
+   Routed gate level     top_smoke_4lane and sens  passed, 7,025 and 5,717   make gls, make       met
+                         pass from unknown values, checks                    gls-sens
+                         and every control output
+                         is known after reset
    ===================== ========================= ========================= ==================== =======
 
-The synthesis figures were measured on the release RTL. At the pnr size the
-recon build misses the synthesis tool's layout estimate by 16 ps. Its latest
-path is the stepper's accumulation of the TOF argument, which the precision
-rework widened to 45 bits, and by the pessimistic ideal-clock view the
-stepper's weight product ranks next (Known Issues). The full size, whose
-lanes are the same, meets the estimate by 41 ps.
-
-Layout takes the units of the equivalence check, each synthesized alone and
-joined under the glue of the top. The last finished layout is of the recon
-build on the RTL of commit 33fd192, before the precision rework and the RAM
-wrapper's word select: a core of 211,500 um\ :sup:`2` at 59.4% utilization
-with 664,138 standard cells and 109 macros (Synthesis and Timing, section
-5). Its units and its routed netlist were proved, and the gate-level case
-passed on it. The layouts of the release RTL and of the sens build were
-stopped in global placement on an overloaded machine, so the routed targets
-stay open on the release RTL and the sens layout is missed (Known Issues).
-On the release RTL every unit proof of both builds passed. These runs are of
-the RTL of commit 9b7f6d3, and the later change of every kernel module to
-one port style and the VERSION of 1.1 have not been through them.
+The figures are of the shipped RTL, after the stepper's position and TOF
+argument adds were split into halves with a registered carry (one more
+stepper stage) and after the shared CRC-8 leaf and AXI4-Lite front end
+replaced the kernel's own. Layout takes the units of the equivalence check,
+each synthesized alone and joined under the glue of the top. The recon build
+routed on a core of 211,500 um\ :sup:`2` at 65.4% utilization with 752,620
+standard cells and 109 macros, and the sens build on the same die at 44.2%
+with 480,514 cells and 82 macros (Synthesis and Timing, section 5).
 
 3 Coincidence Sorter
 ====================
@@ -297,15 +279,15 @@ the make target that measured it.
                          corrupted in every input  clean stream's, every     (sorter_robust)
                          reject class              counter equal to the
                                                    number injected
-   Synthesis             timed at 384 MHz          +30 ps, 76,870 cells,     make synth-sorter    met
+   Synthesis             timed at 384 MHz          +5 ps, 75,204 cells,      make synth-sorter    met
                                                    19,143 registers
    Routing               every net routed, ports   every net routed, every   make pnr-sorter      met
                          with minimum and maximum  port constrained, 0
                          delays                    antenna violations
    Router DRC            no violation              0 after detailed route    make pnr-sorter      met
-   Routed setup, WC      no negative slack at 384  +789.7 ps worst, TNS 0    make pnr-sorter      met
+   Routed setup, WC      no negative slack at 384  +716.5 ps worst, TNS 0    make pnr-sorter      met
                          MHz
-   Routed hold, BC       no negative slack         +27.7 ps worst            make pnr-sorter      met
+   Routed hold, BC       no negative slack         +26.9 ps worst            make pnr-sorter      met
    Routed equivalence    routed netlist proved     10 of 10 units proved,    make equiv-sorter    met
                          equal to the RTL          then the routed netlist
                                                    against the joined one
@@ -313,20 +295,20 @@ the make target that measured it.
                          values, every control     4,200 checks, every
                          output known after reset  ready, valid and irq
                                                    known
-   Mutants               30 rows or more, half     30 rows, 15 control, 29   make mutants-all     met
-                         control, every row killed killed, 1 proved
+   Mutants               30 rows or more, half     30 rows, 29 killed, 1     make mutants-all     met
+                         control, every row killed proved
                          or proved, the waivers    equivalent
                          counted with the kernel's
    ===================== ========================= ========================= ==================== =======
 
 The layout takes the sorter's units, each synthesized alone and joined under
 the top's glue, so that the unit proofs and the routed proof cover the
-netlist that is laid out. Its core is 25,566 um\ :sup:`2` at 49.1%
-utilization with 86,045 standard cells. The flat netlist of ``make
-synth-sorter`` is not proved (Known Issues). The layout, equivalence and
-gate-level figures belong to the sorter RTL of the release, apart from the
-port declarations of its top, which moved after the include with no change
-of logic.
+netlist that is laid out. Its core is 25,566 um\ :sup:`2` at 48.7%
+utilization with 84,161 standard cells. The flat netlist of ``make
+synth-sorter`` is not proved (Known Issues). The synthesis, layout,
+equivalence and gate-level figures are of the shipped sorter RTL, with the
+shared CRC-8 leaf and AXI4-Lite front end and the pair former's FIFO read
+held inside its six entries.
 
 The sorter's proofs run at two inputs and small widths, each with its depth,
 as listed below. Every proved property is also a concurrent assertion in a
@@ -394,31 +376,31 @@ threads on a shared eight-core machine, unless the row says otherwise.
    ================ ============================================ ================= ===================================
    throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.291     14 min 39 s with one build job,
                                                                                    from a clean build folder
-   synth-pnr        recon build at the pnr size                  +27 ps            1 min 55 s
-   synth-sens-pnr   sens build at the pnr size                   +17 ps            1 min 15 s
-   synth            recon build at the full size                 +51 ps            4 min 20 s, 4.1 GB
+   synth-pnr        recon build at the pnr size                  +22 ps            about 3 min
+   synth-sens-pnr   sens build at the pnr size                   +2 ps             about 2 min
+   synth            recon build at the full size                 +37 ps            7 min 31 s, 5.3 GB
    regress SEEDS=1  top_long_random on seed 101                  passed            1 min 29 s
    throughput       throughput at the full size, 100,000 events  passed, 11.020    19 min 31 s from a clean build
                                                                                    folder, of which 5 min 17 s of
                                                                                    simulation
-   mutants-all      every row of the mutation table              passed, M126      27 min with four jobs on the
-                                                                 open              shared machine
-   pnr              recon build at the pnr size through layout   met, +119.7 ps    61 min on four threads, RTL of
-                                                                 WC, +16.8 ps BC,  commit 33fd192; release RTL stopped
+   mutants-all      new rows M186 to M194 and M126               all killed        one job each; no run of the whole
+                                                                                   table in this release
+   pnr              recon build at the pnr size through layout   met, +163.2 ps    41.3 min on six threads
+                                                                 WC, +13.8 ps BC,
                                                                  0 DRC
-   pnr-sens         sens build at the pnr size through layout    not finished      stopped in global placement
-   equiv            recon units, then routed against joined      36 of 36 units    40 min on two threads; routed step
-                                                                 proved            38 s on the RTL of 33fd192
-   equiv-sens       sens units, then routed against joined       32 of 32 units    10 min on two threads
-                                                                 proved, routed
-                                                                 not run
-   gls              top_smoke_4lane on the routed recon netlist  passed            10 min, RTL of commit 33fd192
-   gls-sens         sens on the routed sens netlist              not run           no routed sens netlist
+   pnr-sens         sens build at the pnr size through layout    met, +195.7 ps    31.0 min on six threads
+                                                                 WC, +13.9 ps BC,
+                                                                 0 DRC
+   equiv            recon units, then routed against joined      36 of 36 units    9.3 min on two threads; routed
+                                                                 and routed proved step 67 s
+   equiv-sens       sens units, then routed against joined       32 of 32 units    7.8 min on two threads; routed
+                                                                 and routed proved step 66 s
+   gls              top_smoke_4lane on the routed recon netlist  passed            5.1 min
+   gls-sens         sens on the routed sens netlist              passed            57 s
    ================ ============================================ ================= ===================================
 
-The layout, equivalence and gate-level runs were made in a working copy,
-with the thread counts given, on a machine loaded far past its eight cores,
-which made every run several times slower than on an idle machine.
+The layouts ran one after the other, each with at most two other build jobs
+on the machine. The equivalence and gate-level runs followed them.
 ``make gls`` and ``make gls-sens`` need the routed netlist of their build and
 stop at once without it, and ``GLS_NETLIST`` names another netlist.
 
@@ -429,8 +411,6 @@ The Known Issues document lists every open issue, missed target and feature
 not yet built, each with its reason, and it is part of this release. The
 main ones are listed below.
 
-* The layouts of the release RTL and of the sens build did not finish.
 * Layout takes the joined unit netlists, which cost cells, registers and
   setup slack against the flat netlist.
-* One survivor of the mutation table (M126) is open.
 * The per-event accuracy target holds under the FLOOR rule only.

@@ -1,10 +1,10 @@
 # Anchoveta-OSEM
 
 Anchoveta-OSEM is a time-of-flight PET list-mode OSEM reconstruction kernel in
-Verilog-2005 RTL, with a coincidence sorter as its first companion block. Each
-block is usable alone and has its own top, file list, specification, register
-header, model, testbench, proofs, mutants and layout. They share only the RAM
-wrapper, the reset synchronizer and the CRC-8 leaf.
+Verilog-2005 RTL, with a coincidence sorter and a rigid motion corrector as
+companion blocks. Each block is usable alone and has its own top, file list,
+specification, register header, model and testbench. They share only the RAM
+wrapper, the reset synchronizer, the CRC-8 leaf and the AXI4-Lite front end.
 
 The kernel has four Joseph ray lanes that share sixteen image banks and
 sixteen 32-bit accumulator banks through a matching bank arbiter. Every event
@@ -18,6 +18,13 @@ window, applies a multiple-coincidence policy and writes prompt coincidences,
 with time marks, in the kernel's event word. A delayed window finds the
 delayed coincidences that estimate the randoms and writes them on a second
 stream.
+
+The motion corrector sits between the coincidence processor and the kernel.
+It places both crystals of each event on the detector cylinder, moves them by
+the rigid pose in force from an external tracker, intersects the moved line
+with the cylinder, re-bins both intersections to crystals and shifts the TOF
+bin by the distance the LOR's midpoint moved, one word a cycle. Time marks
+select the pose, and every dropped word or pose is counted.
 
 ## Block diagrams
 
@@ -54,6 +61,21 @@ The coincidence sorter (`ao_sorter`, `rtl/sorter.f`):
                      order, energy                       └──► delayed window ──► pair former ──► formatter ──► m_axis_delayed
                                                               opener queue       partners
  s_axil ──► registers, 48-bit counters, RUN, FLUSH, irq
+```
+
+The motion corrector (`ao_motion`, `rtl/motion.f`):
+
+```
+ s_axis_event ──► screen ──► endpoint ──────► intersect ──────────► rebin ──────────► format ──► m_axis_event
+   (128 bit)      CRC, seq,  CORDIC cylinder   a, h, D, FOV guard,   CORDIC angle,     seq, CRC,   (128 bit)
+                  ranges,    positions,        sqrt, 1/a, new        crystal, ring,    output FIFO
+                  marks,     M A + T from      endpoints, TOF        TOF bin, drops        │
+                  credit ◄── the word's bank   shift L h / a                               │ credit
+                    │  ▲        ▲                                                          │
+                    ▼  │        │ two pose banks                                           │
+ s_axis_pose ──► pose intake: checks, quaternion to matrix, queue, selection at marks ◄────┘
+   (256 bit)
+ s_axil ──► registers, 48-bit counters, RUN, POSE_CLEAR, irq
 ```
 
 ## Features
@@ -96,13 +118,32 @@ Coincidence sorter:
 * 48-bit saturating counters with a high-word latch, RUN, FLUSH and
   COUNTER_CLEAR, interrupts.
 
-This is release 1.1. The VERSION register of both kernel builds and of the
-sorter reads 0x00010001. The kernel is specified in the Interface
-Specification and the Microarchitecture, the sorter in the Coincidence Sorter
-Specification and the Coincidence Sorter Microarchitecture, all in `doc/`,
+Motion corrector:
+
+* The kernel's event word and sequence rules on input and output, with a
+  fresh sequence count and CRC-8 on every word written, so link damage is
+  never re-encoded.
+* 256-bit pose words checked for CRC, format, time order and quaternion norm,
+  a pose queue, and selection at each time mark with a bounded wait.
+* Two pose banks with per-bank word counts, so no word is moved by a mix of
+  two poses.
+* Crystal positions and new angles by 24-iteration CORDICs, the line and
+  cylinder intersection by table-seeded Newton square roots and reciprocal,
+  the FOV guard without a divide, and MISS, AXIAL and TOF drops.
+* Credit-based issue into a pipeline that never stalls, with the output
+  FIFO behind the RAM wrapper.
+
+The kernel and the sorter are release 1.1, and their VERSION registers read
+0x00010001. The motion corrector is built and tested at its top toward
+release 1.2 (VERSION 0x00010002), and its closure (throughput measurement,
+layout and mutation rows) is still open. The kernel is specified in the
+Interface Specification and the Microarchitecture, the sorter in the
+Coincidence Sorter Specification and the Coincidence Sorter
+Microarchitecture, and the motion corrector in the Motion Corrector
+Specification and the Motion Corrector Microarchitecture, all in `doc/`,
 beside the Release 1.1 Notes, which list every target with its result.
-Software takes the register maps from `sw/ao_osem_regs.h` and
-`sw/ao_sorter_regs.h`.
+Software takes the register maps from `sw/ao_osem_regs.h`,
+`sw/ao_sorter_regs.h` and `sw/ao_motion_regs.h`.
 
 ## Building and testing
 
@@ -135,15 +176,15 @@ eight-core machine, most of them while it was loaded well past its cores.
 | `make throughput` | kernel throughput at full size, 100,000 events | 19.5 min from a clean build folder (simulation 5.3 min) |
 | `make throughput-pnr` | kernel throughput at the pnr size, 10,000 events | 14.7 min on one build job from a clean build folder |
 | `make throughput-sorter` | sorter throughput under each policy, 318,000 to 333,000 singles each | 6.0 min from an empty build folder on two build jobs |
-| `make synth` | recon build at full size | about 6 min on a loaded machine, 4 GB |
-| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 2.4 min and 1.7 min |
-| `make synth-sorter` | the whole sorter at its default parameters | 30 s |
+| `make synth` | recon build at full size | 7.5 min on a loaded machine, 5.3 GB |
+| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | about 3 min and 2 min |
+| `make synth-sorter` | the whole sorter at its default parameters | 54 s |
 | `make regress SEEDS=N` | `top_long_random` and `sorter_long_random` on N further seeds from 101 | about 1.5 min a seed |
 | `make mutants-all` | every row of the mutation table | 27 min for the kernel rows with four jobs, 56 s for the sorter rows with three |
-| `make pnr`, `make pnr-sens` | kernel builds at the pnr size through layout, from their unit netlists joined | 61 min on four threads for the recon build on a loaded machine (RTL before the precision rework); no finished run of the release RTL or of the sens build |
-| `make pnr-sorter` | the sorter through layout, from its unit netlists joined | 8.2 min on four threads |
-| `make equiv`, `make equiv-sens`, `make equiv-sorter` | every unit against its RTL, then the routed netlist against the joined netlist | kernel units 40 min (recon) and 10 min (sens) on two threads, sorter units 91 s; routed proofs 12 s to 4 min |
-| `make gls`, `make gls-sens`, `make gls-sorter` | `top_smoke_4lane`, `sens` and `sorter_smoke` on the routed netlists from unknown values | 10 min for `make gls`, 2.5 s for `make gls-sorter` |
+| `make pnr`, `make pnr-sens` | kernel builds at the pnr size through layout, from their unit netlists joined | 41.3 min (recon) and 31.0 min (sens) on six threads, one after the other |
+| `make pnr-sorter` | the sorter through layout, from its unit netlists joined | 9.9 min on four threads beside another layout |
+| `make equiv`, `make equiv-sens`, `make equiv-sorter` | every unit against its RTL, then the routed netlist against the joined netlist | unit proofs 9.3 min (recon), 7.8 min (sens) and 130 s (sorter) on two threads; routed proofs 19 s to 67 s |
+| `make gls`, `make gls-sens`, `make gls-sorter` | `top_smoke_4lane`, `sens` and `sorter_smoke` on the routed netlists from unknown values | 5.1 min, 57 s and 4 s |
 
 The gate-level targets take another netlist by `GLS_NETLIST`, and stop at
 once when no routed netlist exists. The equivalence targets prove the
@@ -163,15 +204,15 @@ measured it.
 | Forward projection at 100:1 contrast after one update, worst event | 2^-10 relative | 7.9e-6 over 7,695 events, 2.8% and 4.7% clamped by FLOOR | `make test` (`top_contrast`) |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.023% (`top_smoke_4lane`) | `make test` |
 | Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (`top_rejects_robust`) |
-| Synthesis at full size, layout estimate | 384 MHz | +41 ps slack, 1,030,369 cells, 143,091 registers, 9,229 macros | `make synth` |
-| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | missed by 16 ps on the stepper's TOF argument accumulation, 637,240 cells, 109 macros | `make synth-pnr` |
-| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +57 ps slack, 418,397 cells, 82 macros | `make synth-sens-pnr` |
-| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | +119.7 ps, TNS 0, recon build on the RTL before the precision rework; the release RTL and the sens build have no finished layout | `make pnr` |
-| Routed hold slack at BC, pnr size | no negative slack | +16.8 ps, same layout | `make pnr` |
-| Router DRC violations, every net routed | none | 0, and 0 antenna violations, same layout | `make pnr` |
-| Routed netlist equal to the RTL | proved | same layout: 35 of 35 units and the routed netlist against the joined netlist proved; release RTL: 36 of 36 recon units and 32 of 32 sens units proved, no routed netlist | `make equiv`, `make equiv-sens` |
-| `top_smoke_4lane` on the routed recon netlist from unknown values | passes | passed, 7,025 checks, same layout | `make gls` |
-| Mutants killed or proved equivalent | every row, at most two waived | 112 killed, 6 equivalent, 2 waived (M60, M72), 1 open (M126) of 121 | `make mutants-all` |
+| Synthesis at full size, layout estimate | 384 MHz | +37 ps slack, 1,034,625 cells, 145,752 registers, 9,229 macros | `make synth` |
+| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | +22 ps slack, 641,612 cells, 109 macros | `make synth-pnr` |
+| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +2 ps slack, 420,474 cells, 82 macros | `make synth-sens-pnr` |
+| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | recon +163.2 ps, sens +195.7 ps, TNS 0 | `make pnr`, `make pnr-sens` |
+| Routed hold slack at BC, pnr size | no negative slack | recon +13.8 ps, sens +13.9 ps | `make pnr`, `make pnr-sens` |
+| Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0 in both builds; recon 752,620 cells at 65.4%, sens 480,514 cells at 44.2% | `make pnr`, `make pnr-sens` |
+| Routed netlist equal to the RTL | proved | recon 36 of 36 units, sens 32 of 32, then each routed netlist against its joined netlist | `make equiv`, `make equiv-sens` |
+| `top_smoke_4lane` and `sens` on the routed netlists from unknown values | passes | passed, 7,025 and 5,717 checks | `make gls`, `make gls-sens` |
+| Mutants killed or proved equivalent | every row, at most two waived | every kernel row killed or proved equivalent but M60 and M72, which are waived; M126 killed by the normalizer checker | `make mutants-all` |
 
 The coincidence sorter's figures at its default parameters (four inputs,
 MULT_MAX 4, OPENER_DEPTH 32) are listed below.
@@ -182,15 +223,27 @@ MULT_MAX 4, OPENER_DEPTH 32) are listed below.
 | Singles taken a cycle, energy window open, discard / all / energy | at least 0.95 | 0.970 / 0.970 / 0.968 | `make throughput-sorter` |
 | Outputs and counters against the model | bit for bit | every case of the suite | `make test` |
 | Robustness, 5% of single words in every input reject class | outputs equal to the clean stream's, exact counters | met | `make test` (`sorter_robust`) |
-| Synthesis, layout estimate | 384 MHz | +30 ps slack, 76,870 cells, 19,143 registers, no macro | `make synth-sorter` |
-| Routed setup slack at WC | no negative slack at 384 MHz | +789.7 ps, TNS 0 | `make pnr-sorter` |
-| Routed hold slack at BC | no negative slack | +27.7 ps | `make pnr-sorter` |
-| Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0; 86,045 cells, core 25,566 um2 at 49.1% | `make pnr-sorter` |
+| Synthesis, layout estimate | 384 MHz | +5 ps slack, 75,204 cells, 19,143 registers, no macro | `make synth-sorter` |
+| Routed setup slack at WC | no negative slack at 384 MHz | +716.5 ps, TNS 0 | `make pnr-sorter` |
+| Routed hold slack at BC | no negative slack | +26.9 ps | `make pnr-sorter` |
+| Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0; 84,161 cells, core 25,566 um2 at 48.7% | `make pnr-sorter` |
 | Routed netlist equal to the RTL | proved | 10 of 10 units, then the routed netlist against the joined netlist | `make equiv-sorter` |
 | `sorter_smoke` on the routed netlist from unknown values | passes | passed, 4,200 checks | `make gls-sorter` |
-| Mutants killed or proved equivalent | every row, no waiver left | 29 killed, 1 equivalent of 30 | `make mutants-all` |
+| Mutants killed or proved equivalent | every row, no waiver left | 30 rows: 29 killed, 1 equivalent | `make mutants-all` |
 
-The CI run gives the figures below for both blocks together.
+The motion corrector's figures at its reset geometry (400 mm radius, 1,024
+crystals, 128 rings) are listed below. Its layout, routed proofs, gate-level
+run and mutation rows are not done yet (Known Issues).
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Identity: every in-ring pair at 1,024 crystals, ring pairs cycled through 128 x 128, lines within FOV_RADIUS | unchanged, bit for bit | 746,496 of 746,496 events unchanged | `make test` (`motion_identity_sweep`) |
+| Precision against float64, 18,000 pairs under 12 random poses up to 15 degrees and 30 mm | equal to the rounded float64 value, or within one where float64 is within 1/256 of a boundary | no failure; worst error 7.4e-5 of a unit, 3.7% of values near a boundary | `make test` (`motion_precision`) |
+| Throughput, events with time marks and poses ahead of them, output always ready | at least 0.98 words a cycle | 0.994 (20,040 words in 20,168 cycles) | `make test` (`motion_throughput`) |
+| Outputs, counters and registers against the model | bit for bit | every motion case of the suite | `make test` |
+| Synthesis, layout estimate, early RTL | 384 MHz | missed by 17 ps on the pose unit's norm sum, 235,775 cells, 53,739 registers, 2 macros | `make synth-motion` |
+
+The CI run gives the figures below for all three blocks together.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
