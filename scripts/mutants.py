@@ -23,13 +23,14 @@ import run_tests  # noqa: E402
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new",
            "test", "result"]
-EXCLUDED = {"ao_recon.v", "ao_sens.v", "ao_sorter.v", "ao_recip_seed_rom.v",
-            "ao_length_rom.v", "ao_ram_1r1w.v", "ao_reset_sync.v"}
+EXCLUDED = {"ao_recon.v", "ao_sens.v", "ao_sorter.v", "ao_motion.v", "ao_recip_seed_rom.v",
+            "ao_length_rom.v", "ao_motion_rcp_rom.v", "ao_motion_rsq_rom.v", "ao_ram_1r1w.v",
+            "ao_reset_sync.v"}
 UNIT_MIN = 3
 UNIT_MIN_OF = {"ao_arbiter": 5, "ao_rmw": 5, "ao_lane_fsum": 5}
 GROUP_MIN = {"ao_setup": 8}
 # Companion blocks, with the least number of rows of all their units
-BLOCK_MIN = {"ao_sorter": 30}
+BLOCK_MIN = {"ao_sorter": 30, "ao_motion": 30}
 FOCUS_PER_UNIT = 2
 RUN_TIMEOUT_S = 900
 WATCHDOG_FACTOR = 3
@@ -66,6 +67,15 @@ UNIT_TESTS = {
     "ao_sorter_pair": "unit_sorter_pair_*,sorter_multiples",
     "ao_sorter_format": "sorter_smoke,sorter_flush_open,sorter_mark_reseed",
     "ao_sorter_regs": "sorter_registers,sorter_counters,sorter_smoke",
+    "ao_motion": "motion_random_poses,motion_edges,unit_motion_intersect,unit_motion_rebin",
+    "ao_motion_screen": "motion_sequence,motion_robust,motion_smoke",
+    "ao_motion_pose": "motion_marks,motion_pose_checks,motion_full_queue,motion_run_pause",
+    "ao_motion_pose_matrix": "motion_random_poses,motion_pose_checks",
+    "ao_motion_endpoint": "motion_identity,motion_random_poses",
+    "ao_motion_intersect": "unit_motion_intersect,motion_edges,motion_random_poses",
+    "ao_motion_rebin": "unit_motion_rebin,motion_edges,motion_random_poses",
+    "ao_motion_format": "motion_stall_full,motion_robust,motion_smoke",
+    "ao_motion_regs": "motion_registers,motion_counters,motion_register_meet,motion_marks",
 }
 DEFAULT_TEST = "top_smoke_4lane"
 
