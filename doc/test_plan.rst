@@ -799,6 +799,11 @@ otherwise.
                                   a second fill with marks and poses
    motion_reset                   reset in mid-stream with poses pending, accesses in the
                                   first cycle after reset, a fresh acquisition
+   motion_resets                  nine resets of 1 to 11 cycles at random points: in
+                                  mid-stream with poses pending, while a mark waits for a pose
+                                  that never comes, and with the output held and the FIFO
+                                  full, each followed at once by reads of the control, status,
+                                  pose and counter registers, then a fresh acquisition
    motion_run_pause               RUN cleared three times with words in flight
    motion_registers               reset values, every configuration register at random
                                   values and at its limits, byte strobes, writes refused
@@ -885,7 +890,9 @@ the FIFO's 128 entries, which the specification allows. Twelve of the rows
 motion_robust, motion_stall_full, motion_pose_checks, motion_smoke_stall,
 motion_edges, motion_precision, motion_full_queue and motion_sequence) also
 passed on seeds 101 to 103 through ``make regress``, before the block's bound
-checkers were added.
+checkers were added. motion_resets, added after these runs, passed in the
+suite and on seeds 101 to 106, as did motion_register_meet and
+motion_stall_full.
 
 ``make coverage`` over the motion rows at the same commit gave the figures
 below for the motion files and the shared units that the block instantiates

@@ -594,6 +594,9 @@ rules of the sorter's port checker (section 5.1) for the three streams and the
 register port, and adds one: two pose words are taken at least four cycles
 apart. Its failures count into the summary.
 
+Each driver drops tvalid as soon as ``aresetn`` falls, because a reset of a
+single cycle would otherwise leave a word offered across the release edge.
+
 The first register access of a script, and the first after every ``reset``,
 is offered without a gap, so that it lands in the release cycle after the
 reset, when every ready output must still be low.

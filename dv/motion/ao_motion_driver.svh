@@ -44,14 +44,15 @@ class ao_motion_driver;
     return left;
   endfunction
 
-  // The word on the bus stays there until it is taken. While aresetn is low
-  // nothing is offered, and the script drops the queue before the release.
+  // The word on the bus stays there until it is taken. tvalid falls as soon
+  // as aresetn does, and nothing is offered while it is low; the script drops
+  // the queue before the release.
   task automatic run();
     vif.tvalid <= 1'b0;
     vif.tdata  <= '0;
     vif.tlast  <= 1'b0;
     forever begin
-      @(posedge vif.aclk);
+      @(posedge vif.aclk or negedge vif.aresetn);
       if (!vif.aresetn) begin
         vif.tvalid <= 1'b0;
         held_cycles = 0;

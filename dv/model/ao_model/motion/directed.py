@@ -412,6 +412,76 @@ def build_register_meet(session, desc):
     return cases.close(session)
 
 
+# -----------------------------------------------------------------------------
+# Resets at random points of the traffic
+# -----------------------------------------------------------------------------
+def after_reset(session):
+    """First accesses after a reset: control, status, the pose in force and
+    a counter, all at their reset values."""
+    session.read("CTRL")
+    session.read("STATUS")
+    session.read("STICKY")
+    for name in ("MARK_TIME_LO", "POSE_TIME_LO", "POSE_W", "POSE_X", "POSE_TX"):
+        session.read(name)
+    session.read_counter(fd.C["WORDS_RECEIVED"])
+    session.read_counter(fd.C["POSES_RECEIVED"])
+
+
+def build_resets(session, desc):
+    """A reset in each round: in mid-stream under random poses, while a mark
+    waits for a pose that never comes, and with the output held and the FIFO
+    full. Each reset is followed at once by register reads."""
+    cases = _cases()
+    scanner = cases.start(session, desc)
+    rng = session.rng
+    number = cases.Numbering()
+    rounds = desc.get("rounds", 9)
+    for round_index in range(rounds):
+        kind = round_index % 3
+        session.configure(scanner.registers())
+        session.expect()
+        if kind == 0:
+            session.comment("round %d: reset in mid-stream with poses pending" % round_index)
+            events, poses = st.acquisition(rng, scanner, events=800, marks=4, motion="random",
+                                           start=(round_index + 1) << 36)
+            session.poses(st.number_poses(poses)[0])
+            session.run()
+            session.events(st.number_events(events)[0])
+            session.wait_cycles(int(rng.integers(20, 1200)))
+        elif kind == 1:
+            session.comment("round %d: reset while a mark waits" % round_index)
+            session.write("POSE_WAIT", 0xFFFFFF, expect=fd.OKAY)
+            session.run()
+            session.events(number.events([wd.time_marker(5 * MS)]
+                                         + cases.some_events(session, scanner, 40)),
+                           late_marks={0})
+            session.wait_cycles(int(rng.integers(100, 600)))
+            session.emit("read", "%03x" % fd.REG["STATUS"], "%08x" % fd.STATUS_WAITING,
+                         "%08x" % fd.STATUS_WAITING, fd.OKAY)
+        else:
+            session.comment("round %d: reset with the output held and the FIFO full"
+                            % round_index)
+            session.stall(100)
+            session.run()
+            session.events(number.events(cases.some_events(session, scanner, 300)))
+            session.wait_cycles(int(rng.integers(400, 900)))
+        session.reset(int(rng.integers(1, 12)))
+        after_reset(session)
+        if kind == 2:
+            session.stall(desc.get("stall", 20))
+
+    session.comment("a fresh acquisition after the last reset")
+    session.configure(scanner.registers())
+    events, poses = st.acquisition(rng, scanner, events=600, marks=3, motion="random",
+                                   start=1 << 44)
+    session.expect()
+    session.poses(st.number_poses(poses)[0])
+    session.run()
+    session.events(st.number_events(events)[0])
+    session.drain()
+    return cases.close(session)
+
+
 BUILDERS = {
     "precision": build_precision,
     "pose_checks": build_pose_checks,
@@ -419,4 +489,5 @@ BUILDERS = {
     "stall_full": build_stall_full,
     "sequence": build_sequence,
     "register_meet": build_register_meet,
+    "resets": build_resets,
 }
