@@ -767,6 +767,11 @@ otherwise.
    motion_precision               18,000 uniform crystal pairs under 12 random poses at
                                   FOV_RADIUS 0.95 RADIUS; the model's share of values near a
                                   boundary and worst error go into the case summary
+   motion_wild                    six configurations, alternately a random scanner by the host
+                                  rules with its reciprocals and angle step moved off them by
+                                  up to a few percent, and every geometry register drawn over
+                                  its whole field; random and extreme poses (any rotation,
+                                  translations to the field's limits), uniform crystal pairs
    motion_edges                   identity lines at 45 degrees, at in-ring indices 0 and
                                   N - 1 and within 2 mm of FOV_RADIUS, equal in-ring indices
                                   under a 15 degree tilt, endpoints pushed past the first
@@ -892,7 +897,7 @@ motion_edges, motion_precision, motion_full_queue and motion_sequence) also
 passed on seeds 101 to 103 through ``make regress``, before the block's bound
 checkers were added. motion_resets, added after these runs, passed in the
 suite and on seeds 101 to 106, as did motion_register_meet and
-motion_stall_full.
+motion_stall_full, and motion_wild passed on seeds 101 to 112.
 
 ``make coverage`` over the motion rows at the same commit gave the figures
 below for the motion files and the shared units that the block instantiates

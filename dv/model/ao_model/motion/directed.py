@@ -482,6 +482,101 @@ def build_resets(session, desc):
     return cases.close(session)
 
 
+# -----------------------------------------------------------------------------
+# Registers anywhere in their fields
+# -----------------------------------------------------------------------------
+def wild_registers(rng):
+    """Configuration drawn over each register's whole field, not by the host
+    rules. The precision target does not hold there, but the event path of
+    the specification still does, bit for bit."""
+    radius = int(rng.integers(1, 1 << 25))
+    return dict(
+        RADIUS=radius,
+        FOV_RADIUS=int(radius * rng.uniform(0.3, 1.05)) & ((1 << 25) - 1),
+        CRYSTALS_PER_RING=int(rng.integers(1, 1025)),
+        RING_COUNT=int(rng.integers(1, 129)),
+        RING_PITCH=int(rng.integers(0, 1 << 19)),
+        RING_PITCH_RECIP=int(rng.integers(0, 1 << 29)),
+        PHI0=int(rng.integers(0, 1 << 32)),
+        ANGLE_STEP=int(rng.integers(0, 1 << 32)),
+        TOF_BIN_WIDTH=int(rng.integers(0, 1 << 22)),
+        TOF_BIN_RECIP=int(rng.integers(0, 1 << 29)),
+        TOF_LIMIT=int(rng.integers(0, 512)))
+
+
+def perturbed_registers(rng):
+    """A random scanner by the host rules, with its reciprocals and angle
+    step then moved off them by up to a few percent."""
+    scanner = st.Scanner(radius=float(rng.uniform(150.0, 511.0)),
+                         crystals=int(rng.integers(64, 1025)),
+                         rings=int(rng.integers(8, 129)),
+                         pitch=float(rng.uniform(1.0, 7.99)),
+                         fov=float(rng.uniform(0.5, 0.95)),
+                         bin_width=float(rng.uniform(1.0, 63.0)),
+                         phi0=float(rng.uniform(0.0, 1.0)),
+                         tof_limit=int(rng.integers(64, 512)))
+    regs = scanner.registers()
+    for name in ("RING_PITCH_RECIP", "TOF_BIN_RECIP"):
+        regs[name] = min(int(regs[name] * rng.uniform(0.95, 1.05)), (1 << 29) - 1)
+    regs["ANGLE_STEP"] = int(regs["ANGLE_STEP"] * rng.uniform(0.999, 1.001)) & 0xFFFFFFFF
+    return regs
+
+
+def extreme_pose(rng):
+    """Any rotation, and translations up to the field's limits."""
+    q = rng.normal(size=4)
+    q /= np.linalg.norm(q)
+    quat = [int(np.floor(v * (1 << nm.QUAT_FRAC) + 0.5)) for v in q]
+    quat = [min(v, (1 << 23) - 1) for v in quat]
+    limit = (1 << 25) - 1
+    trans = [int(rng.integers(-limit, limit + 1)) for _ in range(3)]
+    return quat, trans
+
+
+def build_wild(session, desc):
+    cases = _cases()
+    cases.start(session, desc)
+    rng = session.rng
+    number = cases.Numbering()
+    session.write("NORM_TOL", (1 << 24) - 1, expect=fd.OKAY)
+    for round_index in range(desc.get("rounds", 6)):
+        regs = wild_registers(rng) if round_index % 2 else perturbed_registers(rng)
+        session.comment("round %d: %s" % (round_index, " ".join(
+            "%s=%x" % item for item in regs.items())))
+        session.configure(regs)
+        n = regs["CRYSTALS_PER_RING"]
+        rings = regs["RING_COUNT"]
+        base = (round_index + 1) * 100 * MS
+        records = []
+        stream = []
+        for p in range(desc.get("poses", 4)):
+            if p % 2:
+                quat, trans = extreme_pose(rng)
+            else:
+                quat, trans = st.pose_fields(*st.random_pose(rng, 15.0, 30.0))
+            time = base + (p + 1) * MS
+            records.append((quat, trans, time))
+            stream.append(wd.time_marker(time))
+            count = desc.get("events", 400)
+            ring_a = rng.integers(0, rings, count)
+            ring_b = rng.integers(0, rings, count)
+            index_a = rng.integers(0, n, count)
+            index_b = rng.integers(0, n, count)
+            tof = rng.integers(-511, 512, count)
+            mult = rng.integers(0, 1 << 24, count)
+            stream += [wd.event_word(int(ring_a[j]), int(index_a[j]), int(ring_b[j]),
+                                     int(index_b[j]), int(tof[j]), int(mult[j]), 0, 0)
+                       for j in range(count)]
+        records.append((IDENTITY_QUAT, ZERO, base + 50 * MS))
+        session.write("CTRL", fd.CTRL_POSE_CLEAR, expect=fd.OKAY)
+        session.expect()
+        session.poses(number.poses(records))
+        session.run()
+        session.events(number.events(stream))
+        session.drain()
+    return cases.close(session)
+
+
 BUILDERS = {
     "precision": build_precision,
     "pose_checks": build_pose_checks,
@@ -490,4 +585,5 @@ BUILDERS = {
     "sequence": build_sequence,
     "register_meet": build_register_meet,
     "resets": build_resets,
+    "wild": build_wild,
 }
