@@ -868,10 +868,10 @@ sorter. The groups are listed below.
 
 The motion rows of the suite were run with ``make sim-test`` and ``JOBS=1``
 at ``6b92de7``, with the block's bound checkers compiled in. Every row passed
-except motion_counters, which is listed as a known issue because the
-testbench does not yet know the name of the counter flops that its deposits
-write. The whole set took 2 min 38 s, of which motion_identity_sweep took
-about 60 s to write and 23 s to simulate. Its 746,496 events all left
+except motion_counters, whose deposits did not yet have the name of the
+counter flops. Once the motion microarchitecture gave that name,
+motion_counters passed too. The whole set took 2 min 38 s, of which
+motion_identity_sweep took about 60 s to write and 23 s to simulate. Its 746,496 events all left
 bit-identical. The figures that the cases measure are listed below.
 
 .. table:: Motion figures
@@ -921,5 +921,7 @@ below for the motion files and the shared units that the block instantiates
    total                        653 / 654    99.8     262 / 266    98.5
    ============================ ============ ======== ============ ========
 
-Of the 50 motion cover bins, 49 were hit. The missed bin is the SATURATED
-bit of STICKY, which only a counter deposit can reach (motion_counters).
+Of the 50 motion cover bins, 49 were hit in that run. The missed bin is the
+SATURATED bit of STICKY, which only a counter deposit can reach, so
+motion_counters covers it now that its deposits run. The coverage run was
+not repeated after that.

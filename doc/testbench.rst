@@ -672,9 +672,9 @@ that a run shows how far past the bound the input stops. A latency pair is
 the cycle of the input transfer and the first cycle in which the output word
 shows tvalid, and the number of pairs must match.
 
-A deposit needs the name of the counter flops, which only the design knows.
-It is built only with ``AO_TB_DEPOSIT``, under the name in
-``AO_TB_COUNTER_FLOP(k)``, and without it a ``deposit`` fails.
+A deposit writes the counter's flops under the name that the motion
+microarchitecture gives them (Registers), so it is the one place where the
+testbench reaches inside the block.
 
 6.3 Running
 -----------

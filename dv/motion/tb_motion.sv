@@ -122,25 +122,20 @@ module tb_motion;
   // Counter deposits
   // ---------------------------------------------------------------------------
   // A deposit stands in for 2^48 events, so that a test can count over the
-  // top of a counter. It writes the counter's flops between two edges under
-  // the name given by AO_TB_COUNTER_FLOP, and the design counts on from the
-  // new value. Without AO_TB_DEPOSIT the deposit stays pending and fails.
-`ifdef AO_TB_DEPOSIT
-`ifndef AO_TB_COUNTER_FLOP
-`define AO_TB_COUNTER_FLOP(k) u_dut.u_regs.g_counter[k].g_flop.count_q
-`endif
+  // top of a counter. It writes the counter's flops between two edges, under
+  // the name that the motion microarchitecture gives them, and the design
+  // counts on from the new value.
   localparam int COUNTERS = 22;
 
   for (genvar k = 0; k < COUNTERS; k++) begin : g_deposit
     always @(negedge aclk) begin
       if (script != null && script.deposit_pending && script.deposit_index == k) begin
-        `AO_TB_COUNTER_FLOP(k) = script.deposit_value;
+        u_dut.u_regs.g_counter[k].count_q = script.deposit_value;
         script.deposit_pending = 1'b0;
         script.deposit_done    = 1'b1;
       end
     end
   end
-`endif
 
   // ---------------------------------------------------------------------------
   // Run
