@@ -767,6 +767,11 @@ otherwise.
    motion_precision               18,000 uniform crystal pairs under 12 random poses at
                                   FOV_RADIUS 0.95 RADIUS; the model's share of values near a
                                   boundary and worst error go into the case summary
+   motion_wild                    six configurations, alternately a random scanner by the host
+                                  rules with its reciprocals and angle step moved off them by
+                                  up to a few percent, and every geometry register drawn over
+                                  its whole field; random and extreme poses (any rotation,
+                                  translations to the field's limits), uniform crystal pairs
    motion_edges                   identity lines at 45 degrees, at in-ring indices 0 and
                                   N - 1 and within 2 mm of FOV_RADIUS, equal in-ring indices
                                   under a 15 degree tilt, endpoints pushed past the first
@@ -799,6 +804,11 @@ otherwise.
                                   a second fill with marks and poses
    motion_reset                   reset in mid-stream with poses pending, accesses in the
                                   first cycle after reset, a fresh acquisition
+   motion_resets                  nine resets of 1 to 11 cycles at random points: in
+                                  mid-stream with poses pending, while a mark waits for a pose
+                                  that never comes, and with the output held and the FIFO
+                                  full, each followed at once by reads of the control, status,
+                                  pose and counter registers, then a fresh acquisition
    motion_run_pause               RUN cleared three times with words in flight
    motion_registers               reset values, every configuration register at random
                                   values and at its limits, byte strobes, writes refused
@@ -916,10 +926,10 @@ sorter. The groups are listed below.
 
 The motion rows of the suite were run with ``make sim-test`` and ``JOBS=1``
 at ``6b92de7``, with the block's bound checkers compiled in. Every row passed
-except motion_counters, which is listed as a known issue because the
-testbench does not yet know the name of the counter flops that its deposits
-write. The whole set took 2 min 38 s, of which motion_identity_sweep took
-about 60 s to write and 23 s to simulate. Its 746,496 events all left
+except motion_counters, whose deposits did not yet have the name of the
+counter flops. Once the motion microarchitecture gave that name,
+motion_counters passed too. The whole set took 2 min 38 s, of which
+motion_identity_sweep took about 60 s to write and 23 s to simulate. Its 746,496 events all left
 bit-identical. The figures that the cases measure are listed below.
 
 .. table:: Motion figures
@@ -943,7 +953,9 @@ the FIFO's 128 entries, which the specification allows. Twelve of the rows
 motion_robust, motion_stall_full, motion_pose_checks, motion_smoke_stall,
 motion_edges, motion_precision, motion_full_queue and motion_sequence) also
 passed on seeds 101 to 103 through ``make regress``, before the block's bound
-checkers were added.
+checkers were added. motion_resets, added after these runs, passed in the
+suite and on seeds 101 to 106, as did motion_register_meet and
+motion_stall_full, and motion_wild passed on seeds 101 to 112.
 
 ``make coverage`` over the motion rows at the same commit gave the figures
 below for the motion files and the shared units that the block instantiates
@@ -967,5 +979,7 @@ below for the motion files and the shared units that the block instantiates
    total                        653 / 654    99.8     262 / 266    98.5
    ============================ ============ ======== ============ ========
 
-Of the 50 motion cover bins, 49 were hit. The missed bin is the SATURATED
-bit of STICKY, which only a counter deposit can reach (motion_counters).
+Of the 50 motion cover bins, 49 were hit in that run. The missed bin is the
+SATURATED bit of STICKY, which only a counter deposit can reach, so
+motion_counters covers it now that its deposits run. The coverage run was
+not repeated after that.

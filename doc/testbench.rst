@@ -594,6 +594,9 @@ rules of the sorter's port checker (section 5.1) for the three streams and the
 register port, and adds one: two pose words are taken at least four cycles
 apart. Its failures count into the summary.
 
+Each driver drops tvalid as soon as ``aresetn`` falls, because a reset of a
+single cycle would otherwise leave a word offered across the release edge.
+
 The first register access of a script, and the first after every ``reset``,
 is offered without a gap, so that it lands in the release cycle after the
 reset, when every ready output must still be low.
@@ -669,9 +672,9 @@ that a run shows how far past the bound the input stops. A latency pair is
 the cycle of the input transfer and the first cycle in which the output word
 shows tvalid, and the number of pairs must match.
 
-A deposit needs the name of the counter flops, which only the design knows.
-It is built only with ``AO_TB_DEPOSIT``, under the name in
-``AO_TB_COUNTER_FLOP(k)``, and without it a ``deposit`` fails.
+A deposit writes the counter's flops under the name that the motion
+microarchitecture gives them (Registers), so it is the one place where the
+testbench reaches inside the block.
 
 6.3 Running
 -----------
