@@ -921,7 +921,7 @@ sorter. The groups are listed below.
                       waiting; reset with poses taken since the last time mark
    ================== ============================================================================
 
-9.3 Results
+9.4 Results
 -----------
 
 The motion rows of the suite were run with ``make sim-test`` and ``JOBS=1``
