@@ -76,8 +76,10 @@ test: model-test sim-test
 model-test:
 	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
 
+# The runners take make's job server when it is there, and the line is marked
+# recursive so that make also passes a server of the older pipe form.
 sim-test:
-	$(PYTHON) dv/run_tests.py --build $(SIM_BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+	+$(PYTHON) dv/run_tests.py --build $(SIM_BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
 
 clean:
 	rm -rf build

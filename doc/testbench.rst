@@ -204,7 +204,7 @@ below. ``-Wno-fatal`` is needed because the checkers carry width warnings.
    verilator --binary --timing --assert --coverage-line --coverage-user \
        -Wno-fatal --top-module tb_top -Mdir build/cov \
        -f rtl/recon.f -f dv/checkers/checkers.f -f dv/tb/tb.f
-   build/cov/Vtb_top +case=build/sim/cases/smoke_4lane/script.txt \
+   build/cov/Vtb_top +case=build/cases/smoke_4lane/script.txt \
        +seed=1 +verilator+seed+1 +verilator+error+limit+100
 
 The sens build adds ``+define+AO_SENS`` and takes ``rtl/sens.f``. With

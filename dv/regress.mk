@@ -14,5 +14,5 @@ REGRESS_SEED_LIST = $(shell seq -s, $(SEED_FIRST) $$(($(SEED_FIRST) + $(SEEDS) -
 # Every test of REGRESS_TESTS once on each of SEEDS seeds from SEED_FIRST
 # -----------------------------------------------------------------------------
 regress:
-	$(PYTHON) dv/run_tests.py --build $(REGRESS_BUILD) --jobs $(JOBS) \
+	+$(PYTHON) dv/run_tests.py --build $(REGRESS_BUILD) --jobs $(JOBS) \
 	    --only $(REGRESS_TESTS) --seed $(REGRESS_SEED_LIST)

@@ -3,14 +3,19 @@
 # run_tests.py : run the simulation suite in parallel
 # =============================================================================
 import argparse
-import concurrent.futures
+import fcntl
+import functools
+import hashlib
 import json
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
+
+import jobs
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TOP_FILES = ["rtl/recon.f", "dv/checkers/checkers.f", "dv/tb/tb.f"]
@@ -20,6 +25,7 @@ SENS_FILES = "rtl/sens.f"
 MACRO_FILES = ["dv/macros/ao_regfile_model.v", "dv/macros/fakeregfile_128x64.v",
                "dv/macros/fakeregfile_64x64.v", "dv/macros/fakeregfile_32x46.v"]
 PERF_MONITOR = "dv/perf/ao_perf_monitor.sv"
+CASES = "build/cases"
 TIMEOUT_S = 1800
 
 
@@ -44,8 +50,8 @@ def parse_suite(path):
     return tests
 
 
-def case_dir(build, name):
-    return os.path.join(build, "cases", name)
+def case_dir(cases, name):
+    return os.path.join(cases, name)
 
 
 def run_model(*args):
@@ -55,8 +61,8 @@ def run_model(*args):
         cwd=ROOT, env=env, capture_output=True, text=True, timeout=TIMEOUT_S)
 
 
-def generate_case(name, build, source, seed, kind="case"):
-    out = case_dir(build, name)
+def generate_case(name, cases, source, seed, kind="case"):
+    out = case_dir(cases, name)
     source = os.path.join(ROOT, "dv", "tests", "cases", source + ".json")
     extra = [] if seed is None else ["--seed", str(seed)]
     result = run_model(CASE_KINDS[kind], source, out, *extra)
@@ -64,6 +70,50 @@ def generate_case(name, build, source, seed, kind="case"):
         raise RuntimeError("case generation failed for %s:\n%s%s"
                            % (name, result.stdout, result.stderr))
     return out
+
+
+@functools.lru_cache(maxsize=None)
+def model_digest():
+    """Digest of the model's sources and pinned packages."""
+    digest = hashlib.sha256()
+    model = os.path.join(ROOT, "dv", "model")
+    paths = [os.path.join(model, "requirements.txt")]
+    for folder, names, files in os.walk(os.path.join(model, "ao_model")):
+        names[:] = sorted(n for n in names if n != "__pycache__")
+        paths += [os.path.join(folder, f) for f in sorted(files)
+                  if f.endswith(".py")]
+    for path in paths:
+        digest.update(os.path.relpath(path, model).encode() + b"\0")
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def ensure_case(name, cases, source, seed, kind="case"):
+    """Writes a case unless the same source, seed and model wrote it already,
+    and returns True when it was written. The lock lets the suite, coverage
+    and mutant runs share one folder of cases while they run together."""
+    os.makedirs(cases, exist_ok=True)
+    out = case_dir(cases, name)
+    path = os.path.join(ROOT, "dv", "tests", "cases", source + ".json")
+    with open(path, "rb") as handle:
+        digest = hashlib.sha256(handle.read())
+    digest.update(("\0%s\0%s\0%s" % (kind, seed, model_digest())).encode())
+    stamp = digest.hexdigest()
+    stamp_path = os.path.join(out, "stamp")
+    with open(out + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            with open(stamp_path) as handle:
+                if handle.read().strip() == stamp:
+                    return False
+        except OSError:
+            pass
+        shutil.rmtree(out, ignore_errors=True)
+        generate_case(name, cases, source, seed, kind)
+        with open(stamp_path, "w") as handle:
+            handle.write(stamp + "\n")
+    return True
 
 
 def seeded(test, seed):
@@ -77,20 +127,19 @@ def seeded(test, seed):
 
 
 def ratio_log(test, build):
-    return os.path.join(case_dir(build, test["case"]),
-                        "ratio_%s.txt" % test["name"])
+    return os.path.join(build, "logs", test["name"] + "_ratio.txt")
 
 
-def ratio_check(test, build):
+def ratio_check(test, build, cases):
     # The sens build has no ratio unit, so its cases carry no expected file
-    expected = os.path.join(case_dir(build, test["case"]), "ratio_expected.txt")
+    expected = os.path.join(case_dir(cases, test["case"]), "ratio_expected.txt")
     if not os.path.exists(expected):
         return True, ""
     result = run_model("ao_model.ratio_check", expected, ratio_log(test, build))
     return result.returncode == 0, result.stdout + result.stderr
 
 
-def perf_check(test, build):
+def perf_check(test, build, cases):
     """Throughput figures of a throughput case against the target."""
     source = os.path.join(ROOT, "dv", "tests", "cases",
                           test.get("source", test["case"]) + ".json")
@@ -99,7 +148,7 @@ def perf_check(test, build):
     result = subprocess.run(
         [sys.executable, os.path.join(ROOT, "dv", "perf", "check_perf.py"),
          os.path.join(build, "logs", test["name"] + ".log"),
-         os.path.join(case_dir(build, test["case"]), "summary.json"),
+         os.path.join(case_dir(cases, test["case"]), "summary.json"),
          "--min-events", str(events)],
         cwd=ROOT, capture_output=True, text=True, timeout=TIMEOUT_S)
     return result.returncode == 0, result.stdout + result.stderr
@@ -117,7 +166,7 @@ def top_files(defines, perf=False):
     return files
 
 
-def command(test, build):
+def command(test, build, cases):
     template = os.environ.get("SIM_TEMPLATE")
     if not template:
         raise RuntimeError("SIM_TEMPLATE is not set")
@@ -129,13 +178,13 @@ def command(test, build):
         files = SORTER_FILES
         top = "tb_sorter"
         dut = "ao_sorter"
-        plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
+        plusargs.append("+case=" + os.path.join(case_dir(cases, test["case"]),
                                                 "script.txt"))
         plusargs.append("+seed=" + test.get("seed", "1"))
     elif test["kind"] == "case":
         files = top_files(defines, test.get("perf") == "yes")
         top = "tb_top"
-        plusargs.append("+case=" + os.path.join(case_dir(build, test["case"]),
+        plusargs.append("+case=" + os.path.join(case_dir(cases, test["case"]),
                                                 "script.txt"))
         plusargs.append("+ratio_log=" + ratio_log(test, build))
     else:
@@ -155,11 +204,10 @@ def command(test, build):
                           for p in plusargs))
 
 
-def run(test, build):
+def run(test, build, cases):
     log_path = os.path.join(build, "logs", test["name"] + ".log")
-    start = time.time()
     try:
-        cmd = command(test, build)
+        cmd = command(test, build, cases)
         result = subprocess.run(cmd, shell=True, cwd=ROOT, capture_output=True,
                                 text=True, timeout=TIMEOUT_S)
         text = result.stdout + result.stderr
@@ -169,13 +217,13 @@ def run(test, build):
                        or (summary and all(int(f) == 0 and int(p) > 0
                                            for p, f in summary))))
         if passed and test["kind"] == "case":
-            passed, report = ratio_check(test, build)
+            passed, report = ratio_check(test, build, cases)
             text += report
         # The check reads the log, so the run's output is written first
         if passed and test.get("perf") == "yes":
             with open(log_path, "w") as handle:
                 handle.write(text)
-            passed, report = perf_check(test, build)
+            passed, report = perf_check(test, build, cases)
             text += report
     except subprocess.TimeoutExpired:
         text, passed = "time-out after %d s\n" % TIMEOUT_S, False
@@ -183,7 +231,34 @@ def run(test, build):
         text, passed = str(error) + "\n", False
     with open(log_path, "w") as handle:
         handle.write(text)
-    return test["name"], passed, time.time() - start, text
+    return passed, text
+
+
+def case_jobs(tests, cases, times):
+    """One job a case, shared by every test that replays it."""
+    made = {}
+    for test in tests:
+        name = test.get("case")
+        if test["kind"] not in CASE_KINDS or name in made:
+            continue
+        args = (name, cases, test.get("source", name), test.get("case_seed"),
+                test["kind"])
+        made[name] = jobs.Job("case " + name, lambda args=args: ensure_case(*args),
+                              estimate=times.get("case " + name, 0.0))
+    return made
+
+
+def case_report(job):
+    """Prints a case job's line, and returns False when it failed."""
+    name = job.name.split(" ", 1)[1]
+    if job.ok:
+        print("CASE %-40s %6.1f s%s" % (name, job.seconds,
+                                       "" if job.result else " (already written)"),
+              flush=True)
+        return True
+    tail = "\n".join(job.error.strip().splitlines()[-20:])
+    print("FAIL generate %s %6.1f s\n%s" % (name, job.seconds, tail), flush=True)
+    return False
 
 
 def main():
@@ -191,6 +266,8 @@ def main():
     parser.add_argument("--suite", default="dv/tests/suite.txt")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--build", default="build/sim")
+    parser.add_argument("--cases", default=CASES,
+                        help="folder of generated cases, shared by the runners")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", default="", help="comma list of test names")
     parser.add_argument("--seed", default="",
@@ -198,7 +275,9 @@ def main():
                         "once on each, its case written on that seed")
     args = parser.parse_args()
 
+    start = time.time()
     build = os.path.join(ROOT, args.build)
+    cases = os.path.join(ROOT, args.cases)
     os.makedirs(os.path.join(build, "logs"), exist_ok=True)
     tests = parse_suite(os.path.join(ROOT, args.suite))
     if args.only:
@@ -208,43 +287,61 @@ def main():
         tests = [seeded(t, int(s)) for s in args.seed.split(",") for t in tests]
     known = {row[0] for row in read_table(os.path.join(ROOT, args.known))}
 
-    cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"),
-                         t["kind"])
-             for t in tests if t["kind"] in CASE_KINDS}
+    # -------------------------------------------------------------------------
+    # Jobs: every case, then the tests that replay it
+    # -------------------------------------------------------------------------
+    # Run times of the last run order the jobs, longest chain first. Without
+    # them the suite's own order holds.
+    times_path = os.path.join(build, "times.json")
+    times = jobs.load_times(times_path)
+    writers = case_jobs(tests, cases, times)
+    order = []
+    for test in tests:
+        writer = writers.get(test.get("case")) if test["kind"] in CASE_KINDS else None
+        if writer is not None and writer not in order:
+            order.append(writer)
 
-    def write(name):
-        try:
-            generate_case(name, build, *cases[name])
-            return None
-        except (RuntimeError, subprocess.TimeoutExpired) as error:
-            return error
+        # A test whose case could not be written is not run
+        def action(test=test, writer=writer):
+            if writer is not None and not writer.ok:
+                return None
+            return run(test, build, cases)
 
-    failures = []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, error in zip(sorted(cases), pool.map(write, sorted(cases))):
-            if error is not None:
-                failures.append(name)
-                print("FAIL generate %s\n%s" % (name, error))
-    tests = [t for t in tests if t.get("case") not in failures]
+        order.append(jobs.Job(test["name"], action, after=[writer] if writer else [],
+                              estimate=times.get(test["name"], 0.0)))
 
-    passed = unexpected = known_failed = 0
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, ok, seconds, text in pool.map(lambda t: run(t, build), tests):
-            if ok:
-                passed += 1
-                print("PASS %-40s %6.1f s" % (name, seconds))
-            elif name in known:
-                known_failed += 1
-                print("KNOWN %-39s %6.1f s (listed known issue)" % (name, seconds))
-            else:
-                unexpected += 1
-                tail = "\n".join(text.strip().splitlines()[-15:])
-                print("FAIL %-40s %6.1f s\n%s" % (name, seconds, tail))
-    unexpected += len(failures)
-    if known_failed:
-        print("%d listed known issues failed as expected" % known_failed)
-    print("%d passed, %d failed" % (passed, unexpected))
-    return 1 if unexpected or not passed else 0
+    counts = {"passed": 0, "unexpected": 0, "known": 0}
+    case_names = {job.name for job in writers.values()}
+
+    def report(job):
+        if job.name in case_names:
+            counts["unexpected"] += not case_report(job)
+            return
+        if job.ok and job.result is None:
+            return
+        ok, text = job.result if job.ok else (False, job.error)
+        if ok:
+            counts["passed"] += 1
+            print("PASS %-40s %6.1f s" % (job.name, job.seconds), flush=True)
+        elif job.name in known:
+            counts["known"] += 1
+            print("KNOWN %-39s %6.1f s (listed known issue)"
+                  % (job.name, job.seconds), flush=True)
+        else:
+            counts["unexpected"] += 1
+            tail = "\n".join(text.strip().splitlines()[-15:])
+            print("FAIL %-40s %6.1f s\n%s" % (job.name, job.seconds, tail),
+                  flush=True)
+
+    slots = jobs.Slots(args.jobs)
+    jobs.run(order, slots, report)
+    jobs.save_times(times_path, order, times)
+
+    if counts["known"]:
+        print("%d listed known issues failed as expected" % counts["known"])
+    print("%d passed, %d failed" % (counts["passed"], counts["unexpected"]))
+    print(jobs.total_line("sim-test", order, slots, start))
+    return 1 if counts["unexpected"] or not counts["passed"] else 0
 
 
 if __name__ == "__main__":

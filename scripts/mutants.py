@@ -3,7 +3,6 @@
 # mutants.py : draws, applies and runs the RTL mutants
 # =============================================================================
 import argparse
-import concurrent.futures
 import fnmatch
 import glob
 import hashlib
@@ -18,6 +17,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+import jobs  # noqa: E402
 import run_tests  # noqa: E402
 
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
@@ -33,6 +33,9 @@ BLOCK_MIN = {"ao_sorter": 30}
 FOCUS_PER_UNIT = 2
 RUN_TIMEOUT_S = 900
 WATCHDOG_FACTOR = 3
+# Guessed length of an equivalence proof, which puts its row ahead of the
+# rows that only simulate when there are no run times of an earlier run
+PROOF_GUESS_S = 300
 LOG_TAIL = 1 << 20
 DONE = ("killed", "equivalent", "waived", "open", "no build", "line gone")
 
@@ -406,22 +409,15 @@ def make_copy(row, build):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(copy, folder),
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
     os.makedirs(os.path.join(copy, "logs"))
-    # Case files are shared, but every copy writes its own ratio logs
-    for case in glob.glob(os.path.join(build, "cases", "*", "")):
-        folder = os.path.join(copy, "cases", os.path.basename(case.rstrip("/")))
-        os.makedirs(folder)
-        for name in os.listdir(case):
-            if not name.startswith("ratio_top_"):
-                os.symlink(os.path.join(case, name), os.path.join(folder, name))
     return copy, "clean" if row["id"] == "clean" else apply(row, copy)
 
 
-def simulate(test, copy):
+def simulate(test, copy, cases):
     """Runs one suite test in a copy: pass, fail, no build or timeout."""
     log = os.path.join(copy, "logs", test["name"] + ".log")
     # A mutant can flood the log, so only its tail is kept
     command = "set -o pipefail; (%s) 2>&1 | tail -c %d" % (
-        run_tests.command(test, copy), LOG_TAIL)
+        run_tests.command(test, copy, cases), LOG_TAIL)
     try:
         with open(log, "w") as handle:
             process = subprocess.Popen(["bash", "-c", command], cwd=copy, stdout=handle,
@@ -440,7 +436,7 @@ def simulate(test, copy):
                        or (summary and all(int(f) == 0 and int(p) > 0
                                            for p, f in summary))))
         if passed and test["kind"] == "case":
-            passed, report = run_tests.ratio_check(test, copy)
+            passed, report = run_tests.ratio_check(test, copy, cases)
             with open(log, "a") as handle:
                 handle.write(report)
         # The sorter testbench names its case first, and the unit benches of the
@@ -520,68 +516,112 @@ def run(args):
             tests += [dict(suite[n]) for n in found]
         return tests
 
-    # cases and clean runs
+    # -------------------------------------------------------------------------
+    # Jobs: cases, clean runs, then the rows that wait on them
+    # -------------------------------------------------------------------------
+    # Every row runs only after the clean runs of its own tests, which set its
+    # watchdog. Without the run times of an earlier run, rows with a proof
+    # and rows whose tests ran longest on the clean copy start first.
+    start = time.time()
+    cases = os.path.join(ROOT, args.cases)
+    times_path = os.path.join(build, "times.json")
+    times = jobs.load_times(times_path)
     needed = {}
     for row in rows:
         for test in tests_of(row) or []:
             needed[test["name"]] = test
-    cases = {t["case"]: t["kind"] for t in needed.values() if t["kind"] in run_tests.CASE_KINDS}
-    for case, kind in sorted(cases.items()):
-        run_tests.generate_case(case, build, case, None, kind)
+    writers = run_tests.case_jobs(list(needed.values()), cases, times)
     clean, _ = make_copy({"id": "clean"}, build)
     limits, broken = {}, []
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for name, (outcome, cycles) in zip(needed, pool.map(
-                lambda t: simulate(t, clean), needed.values())):
-            limits[name] = WATCHDOG_FACTOR * cycles
-            if outcome != "pass":
-                broken.append(name)
-                print("FAIL clean %s: %s" % (name, outcome))
 
-    # mutants
-    def one(row):
-        start = time.time()
-        row, result = judge(row)
-        return row, result, time.time() - start
+    def clean_run(test):
+        writer = writers.get(test.get("case"))
+        if writer is not None and not writer.ok:
+            return "no case", 0
+        return simulate(test, clean, cases)
+
+    cleans = {}
+    for name, test in needed.items():
+        writer = writers.get(test.get("case"))
+        cleans[name] = jobs.Job("clean " + name, lambda test=test: clean_run(test),
+                                after=[writer] if writer else [],
+                                estimate=times.get("clean " + name, 0.0))
 
     def judge(row):
         if not tests_of(row):
-            return row, "no test"
+            return "no test"
         copy, state = make_copy(row, build)
         if state != "ok":
-            return row, state
+            return state
         outcomes = []
         for test in tests_of(row):
             if limits.get(test["name"]):
                 test["plusargs"] = ",".join(
                     p for p in (test.get("plusargs", ""),
                                 "+max_cycles=%d" % limits[test["name"]]) if p)
-            outcomes.append(simulate(test, copy)[0])
+            outcomes.append(simulate(test, copy, cases)[0])
             if outcomes[-1] == "fail":
                 break
         for verdict, label in (("fail", "killed"), ("no build", "no build"),
                                ("timeout", "timeout")):
             if verdict in outcomes:
-                return row, label
+                return label
         if row["id"] in proofs:
-            return row, prove(row, proofs[row["id"]], clean, copy)
-        return row, "survived"
+            return prove(row, proofs[row["id"]], clean, copy)
+        return "survived"
+
+    def guess(row, after):
+        if row["id"] in times:
+            return times[row["id"]]
+        return (PROOF_GUESS_S if row["id"] in proofs else 0.0) + \
+            sum(job.seconds for job in after)
 
     proofs = dict(p.split(":", 1) for p in args.prove.split(",") if p)
     waived = set(args.waive.split(",")) if args.waive else set()
     listed = set(args.open.split(",")) if args.open else set()
-    bad = list(broken)
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, result, seconds in pool.map(one, rows):
-            if result == "survived" and row["id"] in waived:
-                result = "waived"
-            elif result == "survived" and row["id"] in listed:
-                result = "open"
-            row["result"] = result
-            print("%-4s %-17s %-8s %-14s %-11s %6.1f s" % (
-                row["id"], row["unit"], row["class"], row["operator"], result, seconds))
-            if result not in DONE:
-                bad.append(row["id"])
+    judges = {}
+    for row in rows:
+        after = [cleans[t["name"]] for t in tests_of(row) or []]
+        judges[row["id"]] = jobs.Job(row["id"], lambda row=row: judge(row), after=after,
+                                     estimate=lambda row=row, after=after: guess(row, after))
+    order = list(writers.values()) + list(cleans.values()) + list(judges.values())
+    by_id = {row["id"]: row for row in rows}
+    bad = []
+
+    def report(job):
+        if job.name.startswith("case "):
+            if not run_tests.case_report(job):
+                bad.append(job.name)
+            return
+        if job.name.startswith("clean "):
+            name = job.name[6:]
+            outcome, cycles = job.result if job.ok else ("error", 0)
+            limits[name] = WATCHDOG_FACTOR * cycles
+            print("CLEAN %-40s %-8s %6.1f s" % (name, outcome, job.seconds), flush=True)
+            if outcome != "pass":
+                broken.append(name)
+                print("FAIL clean %s: %s%s" % (name, outcome,
+                                               "" if job.ok else "\n" + job.error), flush=True)
+            return
+        row = by_id[job.name]
+        result = job.result if job.ok else "error"
+        if result == "survived" and row["id"] in waived:
+            result = "waived"
+        elif result == "survived" and row["id"] in listed:
+            result = "open"
+        row["result"] = result
+        print("%-4s %-17s %-8s %-14s %-11s %6.1f s" % (
+            row["id"], row["unit"], row["class"], row["operator"], result, job.seconds),
+            flush=True)
+        if not job.ok:
+            print(job.error, flush=True)
+        if result not in DONE:
+            bad.append(row["id"])
+
+    slots = jobs.Slots(args.jobs)
+    jobs.run(order, slots, report)
+    jobs.save_times(times_path, order, times)
+    bad = broken + bad
     if not subset:
         write_rows(rows)
     else:
@@ -594,6 +634,7 @@ def run(args):
     still_open = [r["id"] for r in rows if r["result"] == "open"]
     if still_open:
         print("open survivors, listed known issues: %s" % " ".join(still_open))
+    print(jobs.total_line("mutants", order, slots, start))
     return 1 if bad else 0
 
 
@@ -606,6 +647,8 @@ def main():
     p = sub.add_parser("run")
     p.add_argument("--suite", default="dv/tests/suite.txt")
     p.add_argument("--build", default="build/mutants")
+    p.add_argument("--cases", default=run_tests.CASES,
+                   help="folder of generated cases, shared by the runners")
     p.add_argument("--jobs", type=int, default=8)
     p.add_argument("--only", default="", help="ID,ID,... rows to run")
     p.add_argument("--pending", action="store_true", help="rows not yet resolved")

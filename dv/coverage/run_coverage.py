@@ -4,7 +4,6 @@
 # =============================================================================
 import argparse
 import collections
-import concurrent.futures
 import os
 import re
 import shutil
@@ -15,6 +14,7 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+import jobs  # noqa: E402
 import run_tests  # noqa: E402
 
 COVER_FILES = {
@@ -30,6 +30,8 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert",
 RUN_ARGS = ["+verilator+error+limit+100"]
 BUILD_TIMEOUT_S = 3600
 RUN_TIMEOUT_S = 1800
+# Compile jobs of one build when the runner has no job server. Under one,
+# the build's own make takes tokens from it.
 BUILD_JOBS = 2
 LIMIT_PCT = 90.0
 
@@ -52,17 +54,16 @@ def build_name(key):
     return re.sub(r"[^a-z0-9_]+", "_", "_".join(words).lower())
 
 
-def build(key, out, jobs):
+def build(key, out):
     top, files, defines = key
     folder = os.path.join(out, "obj_" + build_name(key))
     cmd = VERILATOR + ["--top-module", top, "-Mdir", folder,
-                       "--build-jobs", str(jobs)]
+                       "--build-jobs", str(BUILD_JOBS)]
     cmd += ["+define+" + d for d in defines]
     for path in files:
         cmd += ["-f", path] if path.endswith(".f") else [path]
     cmd += COVER_FILES.get(top, [])
     log_path = folder + ".log"
-    start = time.time()
     for attempt in range(2):
         try:
             result = subprocess.run(cmd, cwd=ROOT, capture_output=True,
@@ -80,7 +81,7 @@ def build(key, out, jobs):
         handle.write(" ".join(cmd) + "\n" + text)
     binary = os.path.join(folder, "V" + top)
     ok = ok and os.path.isfile(binary)
-    return key, ok, binary, log_path, time.time() - start
+    return ok, binary, log_path
 
 
 def run_passed(text, returncode):
@@ -96,7 +97,7 @@ def run_passed(text, returncode):
                                  for p, f in summary)
 
 
-def run(test, binary, out):
+def run(test, binary, out, cases):
     name = test["name"]
     data = os.path.join(out, "runs", name + ".dat")
     log_path = os.path.join(out, "runs", name + ".log")
@@ -105,7 +106,7 @@ def run(test, binary, out):
     seed = test.get("seed", "1")
     cmd = [binary] + [p for p in test.get("plusargs", "").split(",") if p]
     if test["kind"] in run_tests.CASE_KINDS:
-        case_dir = run_tests.case_dir(out, test["case"])
+        case_dir = run_tests.case_dir(cases, test["case"])
         cmd.append("+case=" + os.path.join(case_dir, "script.txt"))
         if test["kind"] == "case":
             cmd.append("+ratio_log=" + run_tests.ratio_log(test, out))
@@ -114,14 +115,13 @@ def run(test, binary, out):
         cmd.append("+verilator+rand+reset+2")
     cmd += ["+verilator+seed+" + seed, "+verilator+coverage+file+" + data]
     cmd += RUN_ARGS
-    start = time.time()
     try:
         result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
                                 timeout=RUN_TIMEOUT_S)
         text = result.stdout + result.stderr
         ok = run_passed(text, result.returncode)
         if ok and test["kind"] == "case":
-            ok, report = run_tests.ratio_check(test, out)
+            ok, report = run_tests.ratio_check(test, out, cases)
             text += report
     except subprocess.TimeoutExpired:
         text, ok = "time-out after %d s\n" % RUN_TIMEOUT_S, False
@@ -133,7 +133,7 @@ def run(test, binary, out):
         os.remove(data)
     with open(log_path, "w") as handle:
         handle.write(" ".join(cmd) + "\n" + text)
-    return name, ok, time.time() - start, text
+    return ok, text
 
 
 # =============================================================================
@@ -304,12 +304,14 @@ def percent(hit, total):
 # =============================================================================
 # Main
 # =============================================================================
-def main():
+def coverage(summary):
     parser = argparse.ArgumentParser()
     parser.add_argument("--suite", default="dv/tests/suite.txt")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--exclude", default="dv/coverage/exclusions.txt")
     parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--cases", default=run_tests.CASES,
+                        help="folder of generated cases, shared by the runners")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", default="", help="comma list of test names")
     parser.add_argument("--report-only", action="store_true",
@@ -333,7 +335,9 @@ def main():
         return 0
 
     out = os.path.join(ROOT, args.build)
+    cases = os.path.join(ROOT, args.cases)
     os.makedirs(os.path.join(out, "runs"), exist_ok=True)
+    os.makedirs(os.path.join(out, "logs"), exist_ok=True)
     tests = run_tests.parse_suite(os.path.join(ROOT, args.suite))
     # The throughput cases run the same testbench on long streams, one of
     # them at the full size, which would need a build of its own.
@@ -349,69 +353,77 @@ def main():
     # -------------------------------------------------------------------------
     # Cases, builds and runs
     # -------------------------------------------------------------------------
+    # The runs of a build start as soon as it and their cases are done, so
+    # that the long builds overlap the short runs. Without the run times of an
+    # earlier run, the builds with the most runs start first.
     if not args.report_only:
-        cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"),
-                             t["kind"])
-                 for t in tests if t["kind"] in run_tests.CASE_KINDS}
-
-        def write(name):
-            try:
-                run_tests.generate_case(name, out, *cases[name])
-                return None
-            except (RuntimeError, subprocess.TimeoutExpired) as error:
-                return error
-
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for name, error in zip(sorted(cases),
-                                   pool.map(write, sorted(cases))):
-                if error is not None:
-                    failures.append("generate " + name)
-                    print("FAIL generate %s\n%s" % (name, error))
-        for test in tests:
-            if "generate " + test.get("case", "") in failures:
-                failures.append(test["name"])
-        tests = [t for t in tests if t["name"] not in failures]
-
-        # Each build compiles on two jobs, and the runs of a build start as
-        # soon as it is done, so that the long builds overlap the short runs.
+        times_path = os.path.join(out, "times.json")
+        times = jobs.load_times(times_path)
+        writers = run_tests.case_jobs(tests, cases, times)
         keys = sorted({build_key(t) for t in tests})
         keys.sort(key=lambda k: (k[0] not in ("tb_top", "tb_sorter"),
                                  -sum(build_key(t) == k for t in tests)))
-        builders = concurrent.futures.ThreadPoolExecutor(
-            max(1, args.jobs // BUILD_JOBS))
-        runners = concurrent.futures.ThreadPoolExecutor(args.jobs)
-        pending = [builders.submit(build, key, out, BUILD_JOBS)
-                   for key in keys]
-        started = []
-        for future in concurrent.futures.as_completed(pending):
-            key, ok, binary, log_path, seconds = future.result()
-            if not ok:
-                failures.append("build " + build_name(key))
+        builders = {}
+        for key in keys:
+            name = "build " + build_name(key)
+            builders[key] = jobs.Job(
+                name, lambda key=key: build(key, out),
+                estimate=times.get(name, 0.0), weight=BUILD_JOBS)
+        runners = []
+        for test in tests:
+            builder = builders[build_key(test)]
+            writer = writers.get(test.get("case")) \
+                if test["kind"] in run_tests.CASE_KINDS else None
+
+            # A run whose build or case failed is not started
+            def action(test=test, builder=builder, writer=writer):
+                if not (builder.ok and builder.result[0]):
+                    return None
+                if writer is not None and not writer.ok:
+                    return None
+                return run(test, builder.result[1], out, cases)
+
+            runners.append(jobs.Job(test["name"], action,
+                                    after=[builder] + ([writer] if writer else []),
+                                    estimate=times.get(test["name"], 0.0)))
+        order = list(builders.values()) + list(writers.values()) + runners
+        case_names = {job.name for job in writers.values()}
+
+        def report(job):
+            if job.name in case_names:
+                if not run_tests.case_report(job):
+                    failures.append(job.name.replace("case ", "generate ", 1))
+                return
+            if job.name.startswith("build "):
+                if job.ok and job.result[0]:
+                    print("BUILT %-40s %6.1f s" % (job.name[6:], job.seconds),
+                          flush=True)
+                    return
+                failures.append(job.name)
                 print("FAIL build %-35s %6.1f s, see %s"
-                      % (build_name(key), seconds, log_path), flush=True)
-                for test in tests:
-                    if build_key(test) == key:
-                        failures.append(test["name"])
-                continue
-            print("BUILT %-40s %6.1f s" % (build_name(key), seconds),
-                  flush=True)
-            started += [runners.submit(run, t, binary, out) for t in tests
-                        if build_key(t) == key]
-        builders.shutdown()
-        for future in concurrent.futures.as_completed(started):
-            name, ok, seconds, text = future.result()
-            if ok:
-                print("PASS %-40s %6.1f s" % (name, seconds), flush=True)
-            elif name in known:
-                known_failed.add(name)
-                print("KNOWN %-39s %6.1f s (listed known issue, not merged)"
-                      % (name, seconds), flush=True)
-            else:
-                failures.append(name)
-                tail = "\n".join(text.strip().splitlines()[-10:])
-                print("FAIL %-40s %6.1f s\n%s" % (name, seconds, tail),
+                      % (job.name[6:], job.seconds,
+                         job.result[2] if job.ok else "\n" + job.error),
                       flush=True)
-        runners.shutdown()
+                return
+            if job.ok and job.result is None:
+                failures.append(job.name)
+                return
+            ok, text = job.result if job.ok else (False, job.error)
+            if ok:
+                print("PASS %-40s %6.1f s" % (job.name, job.seconds), flush=True)
+            elif job.name in known:
+                known_failed.add(job.name)
+                print("KNOWN %-39s %6.1f s (listed known issue, not merged)"
+                      % (job.name, job.seconds), flush=True)
+            else:
+                failures.append(job.name)
+                tail = "\n".join(text.strip().splitlines()[-10:])
+                print("FAIL %-40s %6.1f s\n%s" % (job.name, job.seconds, tail),
+                      flush=True)
+
+        summary["jobs"], summary["slots"] = order, jobs.Slots(args.jobs)
+        jobs.run(order, summary["slots"], report)
+        jobs.save_times(times_path, order, times)
 
     # -------------------------------------------------------------------------
     # Merge
@@ -519,6 +531,16 @@ def main():
         print("FAIL %s" % failure)
     print("coverage %s" % ("FAILED" if failures else "PASSED"))
     return 1 if failures else 0
+
+
+def main():
+    start = time.time()
+    summary = {}
+    status = coverage(summary)
+    if summary:
+        print(jobs.total_line("coverage", summary["jobs"], summary["slots"],
+                              start))
+    return status
 
 
 if __name__ == "__main__":

@@ -67,14 +67,15 @@ mutant_run    = $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build $
 # -----------------------------------------------------------------------------
 # CI share: the first rows of every unit against their tests
 # -----------------------------------------------------------------------------
+# Marked recursive, so that the runner gets make's job server
 mutants:
-	$(mutant_run) --share $(MUTANT_SHARE) $(MUTANT_ARGS)
+	+$(mutant_run) --share $(MUTANT_SHARE) $(MUTANT_ARGS)
 
 # -----------------------------------------------------------------------------
 # Every row of the table
 # -----------------------------------------------------------------------------
 mutants-all:
-	$(mutant_run) $(MUTANT_ARGS)
+	+$(mutant_run) $(MUTANT_ARGS)
 
 # -----------------------------------------------------------------------------
 # Top every unit up to its minimum, after rows have left the table
