@@ -363,8 +363,10 @@ instances hold it, and it is covered when any instance in any run executed
 it. Branch points are those that Verilator reports as branches (both arms of
 every ``if`` and of every conditional operator). The build folder is
 ``build/coverage`` unless ``COV_BUILD`` names another. The generated C++ is
-compiled without optimization, because the builds take far longer than the
-runs. The target fails when:
+compiled without optimization, because most builds serve a few short runs. A
+build that serves eight runs or more is compiled at ``-O1``, because its runs
+would otherwise take longer than the extra compile. The two give the same
+coverage counts. The target fails when:
 
 * a case cannot be written, a build fails, a run fails, or a run writes no
   coverage file,

@@ -22,11 +22,17 @@ COVER_FILES = {
     "tb_rmw": ["dv/coverage/ao_rmw_cover.sv"],
     "tb_sorter": ["dv/coverage/ao_sorter_cover.sv"],
 }
-# Generated C++ is compiled without optimization, because the compile of the
-# larger builds takes far longer than all of their runs together.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert",
              "--coverage-line", "--coverage-user", "-Wno-fatal",
-             "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O0"]
+             "--x-initial", "unique"]
+# Generated C++ is compiled without optimization, because most builds serve a
+# few short runs. A build that serves OPTIMIZE_RUNS runs or more is compiled
+# at -O1, because its runs at -O0 would take longer than the extra compile
+# (kernel testbench: compile 155 s against 323 s of CPU time, smoke_4lane
+# 26 s against 6 s).
+OPT_PLAIN = "OPT_FAST=-O0"
+OPT_RUNS = "OPT_FAST=-O1"
+OPTIMIZE_RUNS = 8
 RUN_ARGS = ["+verilator+error+limit+100"]
 BUILD_TIMEOUT_S = 3600
 RUN_TIMEOUT_S = 1800
@@ -54,10 +60,11 @@ def build_name(key):
     return re.sub(r"[^a-z0-9_]+", "_", "_".join(words).lower())
 
 
-def build(key, out):
+def build(key, out, runs):
     top, files, defines = key
     folder = os.path.join(out, "obj_" + build_name(key))
-    cmd = VERILATOR + ["--top-module", top, "-Mdir", folder,
+    cmd = VERILATOR + ["-MAKEFLAGS", OPT_RUNS if runs >= OPTIMIZE_RUNS else OPT_PLAIN,
+                       "--top-module", top, "-Mdir", folder,
                        "--build-jobs", str(BUILD_JOBS)]
     cmd += ["+define+" + d for d in defines]
     for path in files:
@@ -365,9 +372,10 @@ def coverage(summary):
                                  -sum(build_key(t) == k for t in tests)))
         builders = {}
         for key in keys:
+            runs = sum(build_key(t) == key for t in tests)
             name = "build " + build_name(key)
             builders[key] = jobs.Job(
-                name, lambda key=key: build(key, out),
+                name, lambda key=key, runs=runs: build(key, out, runs),
                 estimate=times.get(name, 0.0), weight=BUILD_JOBS)
         runners = []
         for test in tests:
