@@ -31,24 +31,52 @@ FORMAL_EQUIV_RUNS := $(addprefix formal-equiv-,$(FORMAL_EQUIV))
 # -----------------------------------------------------------------------------
 # A task passes only on the solver's own pass status, so a failed, unknown,
 # timed-out or broken task stops the target. TMPDIR is set to /tmp because ABC
-# can hang when the path is long.
-FORMAL_JOBS ?= $(shell nproc)
+# can hang when the path is long. Under a parallel make the tasks share its
+# job server, and alone they run on FORMAL_JOBS jobs.
+FORMAL_JOBS  ?= $(shell nproc)
+FORMAL_TIMES := $(FORMAL_BUILD)/times.txt
+
+# Longest tasks first, from the run times in the proof notes, so that the
+# tasks still running at the end are short ones
+FORMAL_LONGEST := sorter_delayed-queue lane-bound_bwd arbiter-iter2 arbiter-iter1 \
+                  lane-engine_bwd lane-engine_fwd arbiter-wide_iter2 arbiter-wide_iter1 \
+                  fnorm_zero-cover_floor_zero lane-bound_fwd sorter_window-group \
+                  sorter_merge-tree lane-cover_engine_fwd lane-cover_engine_bwd lane-slot \
+                  sorter_delayed-cover lane-complete lane-cover_complete lane-bounded \
+                  sorter_merge-nolate screen-forward_sens equiv-fnorm_zero-ratio screen-forward \
+                  lane-cover_real sorter_merge-order
+FORMAL_FIRST := $(foreach t,$(addprefix formal-,$(FORMAL_LONGEST)),\
+                  $(filter $(t),$(FORMAL_RUNS) $(FORMAL_EQUIV_RUNS)))
 
 formal:
-	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) formal-all
+	+@mkdir -p $(FORMAL_BUILD); rm -f $(FORMAL_TIMES); start=$$(date +%s%N); \
+	case " $$MAKEFLAGS " in *--jobserver-*) jobs= ;; *) jobs=-j$(FORMAL_JOBS) ;; esac; \
+	if $(MAKE) --no-print-directory $$jobs formal-all; then outcome=PASS; else outcome=FAIL; fi; \
+	tenths=$$((($$(date +%s%N) - start) / 100000000)); \
+	awk -v wall=$$tenths -v outcome=$$outcome \
+	  '{ busy += $$1; count++ } END { printf "formal total: %s, %d tasks, %.1f s of task time, %d.%d s wall\n", \
+	  outcome, count, busy, wall / 10, wall % 10 }' $(FORMAL_TIMES) /dev/null; \
+	[ $$outcome = PASS ]
 
 .PHONY: formal-all
-formal-all: $(FORMAL_RUNS) $(FORMAL_EQUIV_RUNS)
+formal-all: $(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(FORMAL_RUNS) $(FORMAL_EQUIV_RUNS))
+
+# Each task prints its wall time and adds it to the list of the target
+formal_time = tenths=$$((($$(date +%s%N) - start) / 100000000)); \
+	seconds=$$((tenths / 10)).$$((tenths % 10)); \
+	echo "$$seconds $*" >> $(FORMAL_TIMES)
 
 $(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@proof=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
-	log=$(FORMAL_BUILD)/$${proof}_$${task}.log; \
+	log=$(FORMAL_BUILD)/$${proof}_$${task}.log; start=$$(date +%s%N); \
 	if TMPDIR=/tmp $(FORMAL_SBY) -f -d $(FORMAL_BUILD)/$${proof}_$${task} \
 	    dv/formal/$${proof}/ao_$${proof}.sby $${task} > $$log 2>&1; then \
-	  echo "formal $${proof} $${task}: PASS"; \
+	  $(formal_time); \
+	  echo "formal $${proof} $${task}: PASS $$seconds s"; \
 	else \
-	  echo "formal $${proof} $${task}: FAIL (see $$log)"; \
+	  $(formal_time); \
+	  echo "formal $${proof} $${task}: FAIL $$seconds s (see $$log)"; \
 	  grep -E 'DONE|failed assertion|unreached|ERROR' $$log | tail -n 5; \
 	  exit 1; \
 	fi
@@ -58,11 +86,13 @@ $(FORMAL_RUNS): formal-%:
 $(FORMAL_EQUIV_RUNS): formal-equiv-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@proof=$(word 1,$(subst -, ,$*)); task=$(word 2,$(subst -, ,$*)); \
-	log=$(FORMAL_BUILD)/$${proof}_$${task}_equiv.log; \
+	log=$(FORMAL_BUILD)/$${proof}_$${task}_equiv.log; start=$$(date +%s%N); \
 	if timeout 900 yosys -q -l $$log dv/formal/$${proof}/ao_$${proof}_$${task}.ys > /dev/null 2>&1; then \
-	  echo "formal $${proof} $${task}: PASS"; \
+	  $(formal_time); \
+	  echo "formal $${proof} $${task}: PASS $$seconds s"; \
 	else \
-	  echo "formal $${proof} $${task}: FAIL (see $$log)"; \
+	  $(formal_time); \
+	  echo "formal $${proof} $${task}: FAIL $$seconds s (see $$log)"; \
 	  grep -E 'Of those cells|ERROR' $$log | tail -n 5; \
 	  exit 1; \
 	fi
