@@ -4,8 +4,10 @@
 
 # Simulator: compiles and runs in one call, exits nonzero on $error or a
 # failed assertion. The runner fills in {files}, {top}, {seed}, {defines}
-# and {plusargs}.
-SIM_TEMPLATE ?= poppy sim {defines} {files} --top {top} --seed {seed} {plusargs}
+# and {plusargs}. One build thread a run, because the runners start one run
+# a job slot: with a thread a core, top_smoke_4lane took 39 s of CPU time
+# against 21 s, and no less wall time.
+SIM_TEMPLATE ?= poppy sim --build-threads 1 {defines} {files} --top {top} --seed {seed} {plusargs}
 export SIM_TEMPLATE
 
 # Start from a random two-state value in every flop and memory of the DUT
