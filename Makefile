@@ -34,8 +34,11 @@ BUILDS := recon sens
 SORTER_INPUTS := 2 4 8
 SIM_BUILD ?= build/sim
 
-VERILATOR_LINT = verilator --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt
-SLANG_LINT     = slang --quiet -Irtl/include
+# Every lint and elaboration step prints its wall time
+STEP_TIMER     = scripts/timed
+VERILATOR_LINT = $(STEP_TIMER) lint verilator --lint-only -Wall -Irtl/include rtl/lint/waivers.vlt
+SLANG_LINT     = $(STEP_TIMER) lint slang --quiet -Irtl/include
+ELAB_CMD      := $(STEP_TIMER) elab $(ELAB_CMD)
 
 .PHONY: lint elab test model-test sim-test venv clean
 
@@ -74,12 +77,26 @@ elab:
 test: model-test sim-test
 
 model-test:
-	PYTHONPATH=dv/model $(PYTHON) -m pytest -q dv/model/tests
+	PYTHONPATH=dv/model $(STEP_TIMER) model-test $(PYTHON) -m pytest -q --durations=10 dv/model/tests
 
 # The runners take make's job server when it is there, and the line is marked
 # recursive so that make also passes a server of the older pipe form.
 sim-test:
 	+$(PYTHON) dv/run_tests.py --build $(SIM_BUILD) --jobs $(JOBS) $(if $(ONLY),--only $(ONLY))
+
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+# The six targets run side by side under one job server, each in a make of
+# its own, so that the wall time of each is printed as it ends.
+CI_TARGETS := lint elab test formal mutants coverage
+
+.PHONY: ci $(addprefix ci-,$(CI_TARGETS))
+
+ci: $(addprefix ci-,$(CI_TARGETS))
+
+$(addprefix ci-,$(CI_TARGETS)): ci-%: $(VENV_STAMP)
+	+@$(STEP_TIMER) $* $(MAKE) --no-print-directory $*
 
 clean:
 	rm -rf build
