@@ -53,6 +53,7 @@ class Slots:
     def __init__(self, jobs, makeflags=None):
         self.limit = max(1, jobs)
         self.read_fd = self.write_fd = None
+        self.pipe_fds = ()
         self.lock = threading.Lock()
         self.used = 0
         self.own_free = True
@@ -82,10 +83,16 @@ class Slots:
         self.read_fd = os.open("/proc/self/fd/%d" % auth[1],
                                os.O_RDONLY | os.O_NONBLOCK)
         self.write_fd = os.open("/proc/self/fd/%d" % auth[2], os.O_WRONLY)
+        self.pipe_fds = auth[1:]
 
     @property
     def shared(self):
         return self.read_fd is not None
+
+    def server_fds(self):
+        """Descriptors that a make started by a job needs to join the job
+        server of the pipe form."""
+        return self.pipe_fds if self.shared else ()
 
     def describe(self):
         if self.shared:

@@ -4,6 +4,8 @@
 # =============================================================================
 import argparse
 import collections
+import fcntl
+import hashlib
 import os
 import re
 import shutil
@@ -22,7 +24,9 @@ COVER_FILES = {
     "tb_rmw": ["dv/coverage/ao_rmw_cover.sv"],
     "tb_sorter": ["dv/coverage/ao_sorter_cover.sv"],
 }
-VERILATOR = ["verilator", "--binary", "--timing", "--assert",
+# The model is verilated here and compiled by its own make below, so that the
+# runtime objects, which are the same in every build, are compiled once.
+VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
              "--coverage-line", "--coverage-user", "-Wno-fatal",
              "--x-initial", "unique"]
 # Generated C++ is compiled without optimization, because most builds serve a
@@ -60,32 +64,93 @@ def build_name(key):
     return re.sub(r"[^a-z0-9_]+", "_", "_".join(words).lower())
 
 
-def build(key, out, runs):
+def step(cmd, slots):
+    """Runs one build command and returns its success and its log text."""
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
+                                timeout=BUILD_TIMEOUT_S,
+                                pass_fds=slots.server_fds())
+        text = result.stdout + result.stderr
+        return result.returncode == 0, " ".join(cmd) + "\n" + text
+    except subprocess.TimeoutExpired:
+        return False, " ".join(cmd) + "\ntime-out after %d s\n" % BUILD_TIMEOUT_S
+
+
+def runtime_objects(folder, top):
+    """The Verilator runtime objects that a build links."""
+    with open(os.path.join(folder, "V%s_classes.mk" % top)) as handle:
+        text = handle.read().replace("\\\n", " ")
+    names = []
+    for line in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+=(.*)$", text, re.M):
+        names += [name + ".o" for name in line.split()]
+    return names
+
+
+def share_runtime(folder, top, compile_cmd, out, slots):
+    """Copies the runtime objects in from an earlier build whose compile
+    commands for them are the same, or compiles them and keeps a copy."""
+    objects = runtime_objects(folder, top)
+    alone = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS")}
+    plan = subprocess.run(compile_cmd + ["-s", "-n", "--no-print-directory"] + objects,
+                          cwd=ROOT, env=alone, capture_output=True, text=True)
+    if plan.returncode != 0:
+        return False, "runtime objects of %s not planned\n%s" % (folder, plan.stderr)
+    if not plan.stdout.strip():
+        return True, ""
+    store = os.path.join(out, "runtime",
+                         hashlib.sha256(plan.stdout.encode()).hexdigest()[:16])
+    os.makedirs(os.path.dirname(store), exist_ok=True)
+    with open(store + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.isdir(store):
+            for name in os.listdir(store):
+                shutil.copyfile(os.path.join(store, name), os.path.join(folder, name))
+            return True, "runtime objects copied from %s\n" % store
+        ok, text = step(compile_cmd + objects, slots)
+        if ok:
+            kept = store + ".new"
+            shutil.rmtree(kept, ignore_errors=True)
+            os.makedirs(kept)
+            for name in objects:
+                for path in (name, name[:-2] + ".d"):
+                    if os.path.isfile(os.path.join(folder, path)):
+                        shutil.copyfile(os.path.join(folder, path),
+                                        os.path.join(kept, path))
+            os.rename(kept, store)
+        return ok, text
+
+
+def build(key, out, runs, slots):
     top, files, defines = key
     folder = os.path.join(out, "obj_" + build_name(key))
-    cmd = VERILATOR + ["-MAKEFLAGS", OPT_RUNS if runs >= OPTIMIZE_RUNS else OPT_PLAIN,
-                       "--top-module", top, "-Mdir", folder,
-                       "--build-jobs", str(BUILD_JOBS)]
-    cmd += ["+define+" + d for d in defines]
+    verilate = VERILATOR + ["--top-module", top, "-Mdir", folder]
+    verilate += ["+define+" + d for d in defines]
     for path in files:
-        cmd += ["-f", path] if path.endswith(".f") else [path]
-    cmd += COVER_FILES.get(top, [])
+        verilate += ["-f", path] if path.endswith(".f") else [path]
+    verilate += COVER_FILES.get(top, [])
+    # Under a job server the build's make takes its tokens, so it gets no -j
+    compile_cmd = ["make", "-C", folder, "-f", "V%s.mk" % top,
+                   OPT_RUNS if runs >= OPTIMIZE_RUNS else OPT_PLAIN]
+    if not slots.shared:
+        compile_cmd += ["-j", str(BUILD_JOBS)]
     log_path = folder + ".log"
     for attempt in range(2):
-        try:
-            result = subprocess.run(cmd, cwd=ROOT, capture_output=True,
-                                    text=True, timeout=BUILD_TIMEOUT_S)
-            text, ok = result.stdout + result.stderr, result.returncode == 0
-        except subprocess.TimeoutExpired:
-            text, ok = "time-out after %d s\n" % BUILD_TIMEOUT_S, False
-            break
-        if ok:
+        log = []
+        for action in (lambda: step(verilate, slots),
+                       lambda: share_runtime(folder, top, compile_cmd, out, slots),
+                       lambda: step(compile_cmd, slots)):
+            start = time.time()
+            ok, text = action()
+            log.append(text + "(%.1f s)\n" % (time.time() - start))
+            if not ok:
+                break
+        if ok or "time-out after" in text:
             break
         # An interrupted build can leave a stale precompiled header behind,
         # so a failed build is retried once from an empty folder.
         shutil.rmtree(folder, ignore_errors=True)
     with open(log_path, "w") as handle:
-        handle.write(" ".join(cmd) + "\n" + text)
+        handle.write("".join(log))
     binary = os.path.join(folder, "V" + top)
     ok = ok and os.path.isfile(binary)
     return ok, binary, log_path
@@ -366,6 +431,7 @@ def coverage(summary):
     if not args.report_only:
         times_path = os.path.join(out, "times.json")
         times = jobs.load_times(times_path)
+        slots = jobs.Slots(args.jobs)
         writers = run_tests.case_jobs(tests, cases, times)
         keys = sorted({build_key(t) for t in tests})
         keys.sort(key=lambda k: (k[0] not in ("tb_top", "tb_sorter"),
@@ -375,7 +441,7 @@ def coverage(summary):
             runs = sum(build_key(t) == key for t in tests)
             name = "build " + build_name(key)
             builders[key] = jobs.Job(
-                name, lambda key=key, runs=runs: build(key, out, runs),
+                name, lambda key=key, runs=runs: build(key, out, runs, slots),
                 estimate=times.get(name, 0.0), weight=BUILD_JOBS)
         runners = []
         for test in tests:
@@ -429,8 +495,8 @@ def coverage(summary):
                 print("FAIL %-40s %6.1f s\n%s" % (job.name, job.seconds, tail),
                       flush=True)
 
-        summary["jobs"], summary["slots"] = order, jobs.Slots(args.jobs)
-        jobs.run(order, summary["slots"], report)
+        summary["jobs"], summary["slots"] = order, slots
+        jobs.run(order, slots, report)
         jobs.save_times(times_path, order, times)
 
     # -------------------------------------------------------------------------
