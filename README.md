@@ -109,23 +109,41 @@ Software takes the register maps from `sw/ao_osem_regs.h` and
 The test command, which CI runs, is:
 
 ```
-make lint elab test formal mutants coverage
+make -j$(nproc) --output-sync=target ci
 ```
 
-`make lint` runs Verilator and slang on both kernel builds and on the sorter
-at two, four and eight inputs, and `make elab` checks that synthesis finds no
-latch, loop, undriven or multiply driven net in any of them. `make test` runs
-the model's own tests, the unit testbenches and the top-level cases of both
-blocks in `dv/tests/suite.txt`, with the kernel's accuracy checks, its
-throughput check on 20,000 events at full size and 3,000 at the pnr size, and
-the sorter's throughput cases. `make formal` runs the SymbiYosys tasks of
-`dv/formal`, `make mutants` the CI share of the mutation table of
-`dv/mutants` (the first two rows of every unit) and `make coverage` the
-Verilator coverage runs of both blocks against the test plan. Every target
-takes its Python from a virtual environment in `build/venv`, which `make
-venv` creates with the packages pinned in `dv/model/requirements.txt`. Where
-`python3 -m venv` is missing, Debian's `python3-venv` package provides it,
-and `.ci/run` installs it.
+`make ci` runs the six targets below side by side, so that one pool of
+`-j` job slots serves them all. `make lint` runs Verilator and slang on both
+kernel builds and on the sorter at two, four and eight inputs, and `make
+elab` checks that synthesis finds no latch, loop, undriven or multiply driven
+net in any of them. `make test` runs the model's own tests, the unit
+testbenches and the top-level cases of both blocks in `dv/tests/suite.txt`,
+with the kernel's accuracy checks, its throughput check on 20,000 events at
+full size and 3,000 at the pnr size, and the sorter's throughput cases.
+`make formal` runs the SymbiYosys tasks of `dv/formal`, `make mutants` the CI
+share of the mutation table of `dv/mutants` (the first two rows of every
+unit) and `make coverage` the Verilator coverage runs of both blocks against
+the test plan. Every target also runs alone, and then its runner takes the
+job count that it is given (`JOBS`, `FORMAL_JOBS` or `MUTANT_JOBS`, the
+number of cores by default). Every target takes its Python from a virtual
+environment in `build/venv`, which `make venv` creates with the packages
+pinned in `dv/model/requirements.txt`. Where `python3 -m venv` is missing,
+Debian's `python3-venv` package provides it, and `.ci/run` installs it.
+
+Under a parallel make, the simulation, coverage and mutant runners and the
+formal tasks take their slots from make's job server, so the targets never
+run more jobs together than `-j` allows. The longest jobs are started first,
+by the run times of the previous run in the same build folder, and else by
+the order of the suite and of the proof notes. The cases of the suite are
+written once into `build/cases` and shared by the three runners. The
+simulator compiles and runs in one call, so simulations share no build. A
+coverage build serves every run with its defines and files, and the
+Verilator runtime objects are compiled once for all builds. Every job
+prints its wall time (each lint, elaboration and model-test step, case,
+build, simulation, clean run, mutant row and proof task), every runner ends
+with a total line, and `make ci` prints the wall time of each target as it
+ends, so the CI log gives the breakdown. The run time of the CI command is
+listed in Measured results.
 
 The targets below run outside CI. The run times were measured on a shared
 eight-core machine, most of them while it was loaded well past its cores.
@@ -197,7 +215,7 @@ The CI run gives the figures below for both blocks together.
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100.0% of 2,177 lines, 99.8% of 1,020 branches | `make coverage` |
 | Test plan cover points | all | 169 of 169 | `make coverage` |
 | Proofs at the formal sizes | all | 45 of 45 tasks, 32 of the kernel and 13 of the sorter | `make formal` |
-| CI command on a fresh clone, empty home folder | aim of 30 min | 38 min 7 s, passed | `.ci/run` |
+| CI command on a fresh clone, empty home folder, on eight cores and on two (`-j2`) | aim of 30 min on eight cores | to be measured on eight cores, to be measured on two | `.ci/run` |
 
 The Release 1.1 Notes give the source of every figure, the Synthesis and
 Timing notes in `syn/` the counts, paths and layout state of both blocks, and
