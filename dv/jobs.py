@@ -7,7 +7,6 @@ import fcntl
 import json
 import os
 import select
-import shlex
 import threading
 import time
 import traceback
@@ -25,7 +24,7 @@ def server_auth(makeflags):
     for a recipe that it does not take as recursive.
     """
     found = None
-    for word in shlex.split(makeflags or ""):
+    for word in (makeflags or "").split():
         for option in ("--jobserver-auth=", "--jobserver-fds="):
             if word.startswith(option):
                 found = word[len(option):]
