@@ -340,7 +340,8 @@ def main():
     if counts["known"]:
         print("%d listed known issues failed as expected" % counts["known"])
     print("%d passed, %d failed" % (counts["passed"], counts["unexpected"]))
-    print(jobs.total_line("sim-test", order, slots, start))
+    label = "sim-test" if args.build == "build/sim" else os.path.basename(build)
+    print(jobs.total_line(label, order, slots, start))
     return 1 if counts["unexpected"] or not counts["passed"] else 0
 
 
