@@ -4,7 +4,8 @@
 # =============================================================================
 import argparse
 import collections
-import concurrent.futures
+import fcntl
+import hashlib
 import os
 import re
 import shutil
@@ -15,6 +16,7 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+import jobs  # noqa: E402
 import run_tests  # noqa: E402
 
 COVER_FILES = {
@@ -23,14 +25,24 @@ COVER_FILES = {
     "tb_sorter": ["dv/coverage/ao_sorter_cover.sv"],
     "tb_motion": ["dv/coverage/ao_motion_cover.sv"],
 }
-# Generated C++ is compiled without optimization, because the compile of the
-# larger builds takes far longer than all of their runs together.
-VERILATOR = ["verilator", "--binary", "--timing", "--assert",
+# The model is verilated here and compiled by its own make below, so that the
+# runtime objects, which are the same in every build, are compiled once.
+VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
              "--coverage-line", "--coverage-user", "-Wno-fatal",
-             "--x-initial", "unique", "-MAKEFLAGS", "OPT_FAST=-O0"]
+             "--x-initial", "unique"]
+# Generated C++ is compiled without optimization, because most builds serve a
+# few short runs. A build that serves OPTIMIZE_RUNS runs or more is compiled
+# at -O1, because its runs at -O0 would take longer than the extra compile
+# (kernel testbench: compile 155 s against 323 s of CPU time, smoke_4lane
+# 26 s against 6 s).
+OPT_PLAIN = "OPT_FAST=-O0"
+OPT_RUNS = "OPT_FAST=-O1"
+OPTIMIZE_RUNS = 8
 RUN_ARGS = ["+verilator+error+limit+100"]
 BUILD_TIMEOUT_S = 3600
 RUN_TIMEOUT_S = 1800
+# Compile jobs of one build when the runner has no job server. Under one,
+# the build's own make takes tokens from it.
 BUILD_JOBS = 2
 LIMIT_PCT = 90.0
 
@@ -55,35 +67,96 @@ def build_name(key):
     return re.sub(r"[^a-z0-9_]+", "_", "_".join(words).lower())
 
 
-def build(key, out, jobs):
+def step(cmd, slots):
+    """Runs one build command and returns its success and its log text."""
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
+                                timeout=BUILD_TIMEOUT_S,
+                                pass_fds=slots.server_fds())
+        text = result.stdout + result.stderr
+        return result.returncode == 0, " ".join(cmd) + "\n" + text
+    except subprocess.TimeoutExpired:
+        return False, " ".join(cmd) + "\ntime-out after %d s\n" % BUILD_TIMEOUT_S
+
+
+def runtime_objects(folder, top):
+    """The Verilator runtime objects that a build links."""
+    with open(os.path.join(folder, "V%s_classes.mk" % top)) as handle:
+        text = handle.read().replace("\\\n", " ")
+    names = []
+    for line in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+=(.*)$", text, re.M):
+        names += [name + ".o" for name in line.split()]
+    return names
+
+
+def share_runtime(folder, top, compile_cmd, out, slots):
+    """Copies the runtime objects in from an earlier build whose compile
+    commands for them are the same, or compiles them and keeps a copy."""
+    objects = runtime_objects(folder, top)
+    alone = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS")}
+    plan = subprocess.run(compile_cmd + ["-s", "-n", "--no-print-directory"] + objects,
+                          cwd=ROOT, env=alone, capture_output=True, text=True)
+    if plan.returncode != 0:
+        return False, "runtime objects of %s not planned\n%s" % (folder, plan.stderr)
+    if not plan.stdout.strip():
+        return True, ""
+    store = os.path.join(out, "runtime",
+                         hashlib.sha256(plan.stdout.encode()).hexdigest()[:16])
+    os.makedirs(os.path.dirname(store), exist_ok=True)
+    with open(store + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if os.path.isdir(store):
+            for name in os.listdir(store):
+                shutil.copyfile(os.path.join(store, name), os.path.join(folder, name))
+            return True, "runtime objects copied from %s\n" % store
+        ok, text = step(compile_cmd + objects, slots)
+        if ok:
+            kept = store + ".new"
+            shutil.rmtree(kept, ignore_errors=True)
+            os.makedirs(kept)
+            for name in objects:
+                for path in (name, name[:-2] + ".d"):
+                    if os.path.isfile(os.path.join(folder, path)):
+                        shutil.copyfile(os.path.join(folder, path),
+                                        os.path.join(kept, path))
+            os.rename(kept, store)
+        return ok, text
+
+
+def build(key, out, runs, slots):
     top, files, defines = key
     folder = os.path.join(out, "obj_" + build_name(key))
-    cmd = VERILATOR + ["--top-module", top, "-Mdir", folder,
-                       "--build-jobs", str(jobs)]
-    cmd += ["+define+" + d for d in defines]
+    verilate = VERILATOR + ["--top-module", top, "-Mdir", folder]
+    verilate += ["+define+" + d for d in defines]
     for path in files:
-        cmd += ["-f", path] if path.endswith(".f") else [path]
-    cmd += COVER_FILES.get(top, [])
+        verilate += ["-f", path] if path.endswith(".f") else [path]
+    verilate += COVER_FILES.get(top, [])
+    # Under a job server the build's make takes its tokens, so it gets no -j
+    compile_cmd = ["make", "-C", folder, "-f", "V%s.mk" % top,
+                   OPT_RUNS if runs >= OPTIMIZE_RUNS else OPT_PLAIN]
+    if not slots.shared:
+        compile_cmd += ["-j", str(BUILD_JOBS)]
     log_path = folder + ".log"
-    start = time.time()
     for attempt in range(2):
-        try:
-            result = subprocess.run(cmd, cwd=ROOT, capture_output=True,
-                                    text=True, timeout=BUILD_TIMEOUT_S)
-            text, ok = result.stdout + result.stderr, result.returncode == 0
-        except subprocess.TimeoutExpired:
-            text, ok = "time-out after %d s\n" % BUILD_TIMEOUT_S, False
-            break
-        if ok:
+        log = []
+        for action in (lambda: step(verilate, slots),
+                       lambda: share_runtime(folder, top, compile_cmd, out, slots),
+                       lambda: step(compile_cmd, slots)):
+            start = time.time()
+            ok, text = action()
+            log.append(text + "(%.1f s)\n" % (time.time() - start))
+            if not ok:
+                break
+        if ok or "time-out after" in text:
             break
         # An interrupted build can leave a stale precompiled header behind,
         # so a failed build is retried once from an empty folder.
         shutil.rmtree(folder, ignore_errors=True)
     with open(log_path, "w") as handle:
-        handle.write(" ".join(cmd) + "\n" + text)
+        handle.write("".join(log))
     binary = os.path.join(folder, "V" + top)
     ok = ok and os.path.isfile(binary)
-    return key, ok, binary, log_path, time.time() - start
+    return ok, binary, log_path
 
 
 def run_passed(text, returncode):
@@ -99,7 +172,7 @@ def run_passed(text, returncode):
                                  for p, f in summary)
 
 
-def run(test, binary, out):
+def run(test, binary, out, cases):
     name = test["name"]
     data = os.path.join(out, "runs", name + ".dat")
     log_path = os.path.join(out, "runs", name + ".log")
@@ -108,7 +181,7 @@ def run(test, binary, out):
     seed = test.get("seed", "1")
     cmd = [binary] + [p for p in test.get("plusargs", "").split(",") if p]
     if run_tests.case_kind(test):
-        cmd.append(run_tests.case_plusarg(test, out))
+        cmd.append(run_tests.case_plusarg(test, cases))
         if test["kind"] == "case":
             cmd.append("+ratio_log=" + run_tests.ratio_log(test, out))
         cmd.append("+seed=" + seed)
@@ -116,14 +189,13 @@ def run(test, binary, out):
         cmd.append("+verilator+rand+reset+2")
     cmd += ["+verilator+seed+" + seed, "+verilator+coverage+file+" + data]
     cmd += RUN_ARGS
-    start = time.time()
     try:
         result = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
                                 timeout=RUN_TIMEOUT_S)
         text = result.stdout + result.stderr
         ok = run_passed(text, result.returncode)
         if ok and test["kind"] == "case":
-            ok, report = run_tests.ratio_check(test, out)
+            ok, report = run_tests.ratio_check(test, out, cases)
             text += report
     except subprocess.TimeoutExpired:
         text, ok = "time-out after %d s\n" % RUN_TIMEOUT_S, False
@@ -135,7 +207,7 @@ def run(test, binary, out):
         os.remove(data)
     with open(log_path, "w") as handle:
         handle.write(" ".join(cmd) + "\n" + text)
-    return name, ok, time.time() - start, text
+    return ok, text
 
 
 # =============================================================================
@@ -308,12 +380,14 @@ def percent(hit, total):
 # =============================================================================
 # Main
 # =============================================================================
-def main():
+def coverage(summary):
     parser = argparse.ArgumentParser()
     parser.add_argument("--suite", default="dv/tests/suite.txt")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--exclude", default="dv/coverage/exclusions.txt")
     parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--cases", default=run_tests.CASES,
+                        help="folder of generated cases, shared by the runners")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--only", default="", help="comma list of test names")
     parser.add_argument("--report-only", action="store_true",
@@ -337,7 +411,9 @@ def main():
         return 0
 
     out = os.path.join(ROOT, args.build)
+    cases = os.path.join(ROOT, args.cases)
     os.makedirs(os.path.join(out, "runs"), exist_ok=True)
+    os.makedirs(os.path.join(out, "logs"), exist_ok=True)
     tests = run_tests.parse_suite(os.path.join(ROOT, args.suite))
     # The throughput cases run the same testbench on long streams, one of
     # them at the full size, which would need a build of its own.
@@ -353,69 +429,79 @@ def main():
     # -------------------------------------------------------------------------
     # Cases, builds and runs
     # -------------------------------------------------------------------------
+    # The runs of a build start as soon as it and their cases are done, so
+    # that the long builds overlap the short runs. Without the run times of an
+    # earlier run, the builds with the most runs start first.
     if not args.report_only:
-        cases = {t["case"]: (t.get("source", t["case"]), t.get("case_seed"),
-                             run_tests.case_kind(t))
-                 for t in tests if run_tests.case_kind(t)}
-
-        def write(name):
-            try:
-                run_tests.generate_case(name, out, *cases[name])
-                return None
-            except (RuntimeError, subprocess.TimeoutExpired) as error:
-                return error
-
-        with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for name, error in zip(sorted(cases),
-                                   pool.map(write, sorted(cases))):
-                if error is not None:
-                    failures.append("generate " + name)
-                    print("FAIL generate %s\n%s" % (name, error))
-        for test in tests:
-            if "generate " + test.get("case", "") in failures:
-                failures.append(test["name"])
-        tests = [t for t in tests if t["name"] not in failures]
-
-        # Each build compiles on two jobs, and the runs of a build start as
-        # soon as it is done, so that the long builds overlap the short runs.
+        times_path = os.path.join(out, "times.json")
+        times = jobs.load_times(times_path)
+        slots = jobs.Slots(args.jobs)
+        writers = run_tests.case_jobs(tests, cases, times)
         keys = sorted({build_key(t) for t in tests})
         keys.sort(key=lambda k: (k[0] not in ("tb_top", "tb_sorter", "tb_motion"),
                                  -sum(build_key(t) == k for t in tests)))
-        builders = concurrent.futures.ThreadPoolExecutor(
-            max(1, args.jobs // BUILD_JOBS))
-        runners = concurrent.futures.ThreadPoolExecutor(args.jobs)
-        pending = [builders.submit(build, key, out, BUILD_JOBS)
-                   for key in keys]
-        started = []
-        for future in concurrent.futures.as_completed(pending):
-            key, ok, binary, log_path, seconds = future.result()
-            if not ok:
-                failures.append("build " + build_name(key))
+        builders = {}
+        for key in keys:
+            runs = sum(build_key(t) == key for t in tests)
+            name = "build " + build_name(key)
+            builders[key] = jobs.Job(
+                name, lambda key=key, runs=runs: build(key, out, runs, slots),
+                estimate=times.get(name, 0.0), weight=BUILD_JOBS)
+        runners = []
+        for test in tests:
+            builder = builders[build_key(test)]
+            writer = writers.get(test.get("case")) \
+                if run_tests.case_kind(test) else None
+
+            # A run whose build or case failed is not started
+            def action(test=test, builder=builder, writer=writer):
+                if not (builder.ok and builder.result[0]):
+                    return None
+                if writer is not None and not writer.ok:
+                    return None
+                return run(test, builder.result[1], out, cases)
+
+            runners.append(jobs.Job(test["name"], action,
+                                    after=[builder] + ([writer] if writer else []),
+                                    estimate=times.get(test["name"], 0.0)))
+        order = list(builders.values()) + list(writers.values()) + runners
+        case_names = {job.name for job in writers.values()}
+
+        def report(job):
+            if job.name in case_names:
+                if not run_tests.case_report(job):
+                    failures.append(job.name.replace("case ", "generate ", 1))
+                return
+            if job.name.startswith("build "):
+                if job.ok and job.result[0]:
+                    print("BUILT %-40s %6.1f s" % (job.name[6:], job.seconds),
+                          flush=True)
+                    return
+                failures.append(job.name)
                 print("FAIL build %-35s %6.1f s, see %s"
-                      % (build_name(key), seconds, log_path), flush=True)
-                for test in tests:
-                    if build_key(test) == key:
-                        failures.append(test["name"])
-                continue
-            print("BUILT %-40s %6.1f s" % (build_name(key), seconds),
-                  flush=True)
-            started += [runners.submit(run, t, binary, out) for t in tests
-                        if build_key(t) == key]
-        builders.shutdown()
-        for future in concurrent.futures.as_completed(started):
-            name, ok, seconds, text = future.result()
-            if ok:
-                print("PASS %-40s %6.1f s" % (name, seconds), flush=True)
-            elif name in known:
-                known_failed.add(name)
-                print("KNOWN %-39s %6.1f s (listed known issue, not merged)"
-                      % (name, seconds), flush=True)
-            else:
-                failures.append(name)
-                tail = "\n".join(text.strip().splitlines()[-10:])
-                print("FAIL %-40s %6.1f s\n%s" % (name, seconds, tail),
+                      % (job.name[6:], job.seconds,
+                         job.result[2] if job.ok else "\n" + job.error),
                       flush=True)
-        runners.shutdown()
+                return
+            if job.ok and job.result is None:
+                failures.append(job.name)
+                return
+            ok, text = job.result if job.ok else (False, job.error)
+            if ok:
+                print("PASS %-40s %6.1f s" % (job.name, job.seconds), flush=True)
+            elif job.name in known:
+                known_failed.add(job.name)
+                print("KNOWN %-39s %6.1f s (listed known issue, not merged)"
+                      % (job.name, job.seconds), flush=True)
+            else:
+                failures.append(job.name)
+                tail = "\n".join(text.strip().splitlines()[-10:])
+                print("FAIL %-40s %6.1f s\n%s" % (job.name, job.seconds, tail),
+                      flush=True)
+
+        summary["jobs"], summary["slots"] = order, slots
+        jobs.run(order, slots, report)
+        jobs.save_times(times_path, order, times)
 
     # -------------------------------------------------------------------------
     # Merge
@@ -528,6 +614,16 @@ def main():
         print("FAIL %s" % failure)
     print("coverage %s" % ("FAILED" if failures else "PASSED"))
     return 1 if failures else 0
+
+
+def main():
+    start = time.time()
+    summary = {}
+    status = coverage(summary)
+    if summary:
+        print(jobs.total_line("coverage", summary["jobs"], summary["slots"],
+                              start))
+    return status
 
 
 if __name__ == "__main__":
