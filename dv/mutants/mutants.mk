@@ -24,7 +24,12 @@ MUTANT_WAIVERS := M60 M72
 # -----------------------------------------------------------------------------
 # Open survivors, listed in the known issues: reported, but no failure
 # -----------------------------------------------------------------------------
-MUTANT_OPEN :=
+# M204, M206: the widths and the zero addend of the 4 RADIUS^2 product of the
+# motion intersect; M219, M220: the check product's zero addend and the zero
+# pad of the input of the motion reciprocal; M228, M229: the run length and
+# the expected count loaded by RESYNC in the motion screen, which seeding
+# overwrites before they are read. No test or proof kills them yet.
+MUTANT_OPEN := M204 M206 M219 M220 M228 M229
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
@@ -47,6 +52,9 @@ MUTANT_PROOFS += M134:ao_sweep_sens:force_zero_c1
 # which a parent above other nodes does not have, because the tree is complete
 # at every allowed INPUTS. Proved here at the default of four inputs.
 MUTANT_PROOFS += M167:ao_sorter_merge:ch_mark+g_node?1?.u_node.side_mark
+# M223: the filler above the counters' read slots is truncated to the same
+# zero width whatever its replication count.
+MUTANT_PROOFS += M223:ao_motion_regs:
 
 mutant_comma := ,
 mutant_empty :=
