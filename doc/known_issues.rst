@@ -130,4 +130,33 @@ known issue and does not fail ``make test``.
         timing                                        timing (``-nospecify``). Counter deposits land in the
                                                       gate-level shell, so ``sorter_counters`` can't pass on a
                                                       netlist.
+   15   Motion corrector closure not done             The motion corrector is built, specified and tested at its
+                                                      top, but has no ``make throughput-motion`` target, no
+                                                      layout, routed proof or gate-level run, and no release
+                                                      notes of its own. Its throughput is measured in ``make
+                                                      test`` by ``motion_throughput`` (0.994 words a cycle on
+                                                      20,000 events), and its synthesis was run once on an early
+                                                      RTL (``make synth-motion``).
+   16   Motion synthesis misses the layout estimate   ``make synth-motion`` on an early RTL of the block missed
+                                                      the synthesis tool's layout estimate of 384 MHz by 17 ps
+                                                      (235,775 cells, 53,739 registers). The latest path is the
+                                                      pose unit's 49-bit sum of the squared quaternion parts,
+                                                      and the endpoint CORDIC and the intersect's reciprocal
+                                                      rank next by the ideal-clock view. The path is not yet
+                                                      split.
+   17   Motion mutants open                           Of the 38 motion rows M195 to M232, 31 are killed and M223
+                                                      is proved equivalent. M204 and M206 (the 4 RADIUS^2
+                                                      product of the intersect), M219 and M220 (the reciprocal's
+                                                      check product and input pad) and M228 and M229 (the
+                                                      screen's run length and expected count loaded by RESYNC,
+                                                      which seeding overwrites) survive their tests, and the
+                                                      proofs tried for M228 and M229 did not close. They are
+                                                      listed open in the CI share.
+   18   Motion geometry limits rest on reasoning      The widths of a, h, the moved positions and the
+                                                      intersection terms were checked against the largest
+                                                      scanner under a pose at the norm tolerance only where a
+                                                      directed point reaches them. The point in
+                                                      ``unit_motion_intersect`` found a 29-bit a too narrow, and
+                                                      a is now 30 bits wide. No proof bounds the other terms
+                                                      over every legal register setting and pose.
    ==== ============================================= ==========================================================

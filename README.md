@@ -155,16 +155,18 @@ make -j$(nproc) --output-sync=target ci
 
 `make ci` runs the six targets below side by side, so that one pool of
 `-j` job slots serves them all. `make lint` runs Verilator and slang on both
-kernel builds and on the sorter at two, four and eight inputs, and `make
-elab` checks that synthesis finds no latch, loop, undriven or multiply driven
-net in any of them. `make test` runs the model's own tests, the unit
-testbenches and the top-level cases of both blocks in `dv/tests/suite.txt`,
-with the kernel's accuracy checks, its throughput check on 20,000 events at
-full size and 3,000 at the pnr size, and the sorter's throughput cases.
+kernel builds, on the sorter at two, four and eight inputs and on the motion
+corrector, and `make elab` checks that synthesis finds no latch, loop,
+undriven or multiply driven net in any of them. `make test` runs the model's
+own tests, the unit testbenches and the top-level cases of the three blocks
+in `dv/tests/suite.txt`, with the kernel's accuracy checks, its throughput
+check on 20,000 events at full size and 3,000 at the pnr size, the sorter's
+throughput cases, and the motion corrector's identity sweep, precision and
+throughput cases.
 `make formal` runs the SymbiYosys tasks of `dv/formal`, `make mutants` the CI
 share of the mutation table of `dv/mutants` (the first two rows of every
-unit) and `make coverage` the Verilator coverage runs of both blocks against
-the test plan. Every target also runs alone, and then its runner takes the
+unit) and `make coverage` the Verilator coverage runs of the three blocks
+against the test plan. Every target also runs alone, and then its runner takes the
 job count that it is given (`JOBS`, `FORMAL_JOBS` or `MUTANT_JOBS`, the
 number of cores by default). Every target takes its Python from a virtual
 environment in `build/venv`, which `make venv` creates with the packages
@@ -197,8 +199,9 @@ eight-core machine, most of them while it was loaded well past its cores.
 | `make synth` | recon build at full size | 7.5 min on a loaded machine, 5.3 GB |
 | `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | about 3 min and 2 min |
 | `make synth-sorter` | the whole sorter at its default parameters | 54 s |
+| `make synth-motion` | the whole motion corrector | 2.1 min on two threads |
 | `make regress SEEDS=N` | `top_long_random` and `sorter_long_random` on N further seeds from 101 | about 1.5 min a seed |
-| `make mutants-all` | every row of the mutation table | 27 min for the kernel rows with four jobs, 56 s for the sorter rows with three |
+| `make mutants-all` | every row of the mutation table | 27 min for the kernel rows with four jobs (release 1.1), 56 s for the sorter rows with three, 2.5 min for the motion rows with three |
 | `make pnr`, `make pnr-sens` | kernel builds at the pnr size through layout, from their unit netlists joined | 41.3 min (recon) and 31.0 min (sens) on six threads, one after the other |
 | `make pnr-sorter` | the sorter through layout, from its unit netlists joined | 9.9 min on four threads beside another layout |
 | `make equiv`, `make equiv-sens`, `make equiv-sorter` | every unit against its RTL, then the routed netlist against the joined netlist | unit proofs 9.3 min (recon), 7.8 min (sens) and 130 s (sorter) on two threads; routed proofs 19 s to 67 s |
@@ -278,14 +281,14 @@ results and the throughput breakdown.
 ## Known issues
 
 The Known Issues document in `doc/` lists every open issue, missed target
-and unbuilt feature with its reason. The main ones are the layouts of the
-kernel's release RTL and of the sens build, which were stopped twice on an
-overloaded machine (the last routed figures are of the recon build before
-the precision rework), the recon build at the pnr size, which misses the
-synthesis layout estimate by 16 ps on the stepper's TOF argument
-accumulation, and the open mutant M126. The sorter meets every target of
-its plan. Its flat synthesis netlist is not proved, because layout takes
-its units joined, which are.
+and unbuilt feature with its reason. The kernel and the sorter meet every
+target of their plans, with the routed figures of the shipped RTL, apart
+from the mutation rows M60 and M72, which are waived. The main open items
+belong to the motion corrector: its closure (a throughput target of its own,
+layout, routed proofs and gate level) is not done, its early synthesis
+misses the layout estimate by 17 ps, and six of its 38 mutation rows are
+listed open. The flat synthesis netlists are not proved, because layout
+takes the units joined, which are.
 
 ## Tools
 
