@@ -450,22 +450,25 @@ the block checker.
 
 A pose is taken at most once in four cycles and only while the queue has room
 for it and for every pose in the intake stages, so a pose that passes its
-checks always finds a free entry. The decision is made in stage 5 and the
+checks always finds a free entry. The decision is made in stage 6 and the
 entry is written at the end of stage 7, which puts it in the queue 8 cycles
-after the transfer. The products of the matrix are split into a 24 x 13 and
-a 24 x 12 multiply in stage 1 and summed in stage 2 (``ao_motion_pose_matrix``).
+after the transfer. Each of the ten products of ``ao_motion_pose_matrix``
+takes its own copy of its operands, because one component feeds up to seven
+multipliers, and is split into a 24 x 13 and a 24 x 12 multiply.
 
 .. table:: Pose intake stages
 
    ========== =================================================================
    Stage      Work
    ========== =================================================================
-   1          word register, CRC-8, kind, split products of w, x, y and z
-   2          products joined
-   3          pair sums of the norm and of the nine elements
-   4          norm, elements rounded to Q1.24
-   5          sequence rules, ORDER and NORM checks, counter pulses
-   6, 7       accepted pose delayed, queue write at the end of stage 7
+   1          word register, CRC-8, kind, operand copies
+   2          split products
+   3          products joined
+   4          pair sums of the norm and of the nine elements, time,
+              quaternion and translation copied from the word register
+   5          norm, elements rounded to Q1.24
+   6          sequence rules, ORDER and NORM checks, counter pulses
+   7          accepted pose delayed, queue write at the end of the stage
    ========== =================================================================
 
 The queue is a flop array of 8 entries, each holding the time, quaternion,
@@ -560,7 +563,7 @@ behaves as stated.
    counter points                   WORDS_RECEIVED at the transfer, screen classes in
                                     stage 1, MISS, AXIAL and TOF in stage 92,
                                     EVENTS_WRITTEN and MARKERS_WRITTEN at the output
-                                    transfer, pose classes in intake stage 5,
+                                    transfer, pose classes in intake stage 6,
                                     POSES_APPLIED and the pose registers when the mark
                                     leaves, POSE_LATE when the selection ends
    bank of a waiting mark           a time mark carries the bank in force before it,

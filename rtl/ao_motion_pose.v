@@ -63,7 +63,8 @@ module ao_motion_pose (
 
   // Intake stages from the transfer to the queue write
   localparam integer STAGES = AO_MC_POSE_LATENCY - 1;
-  localparam integer DECIDE = 5;
+  localparam integer DECIDE = 6;
+  localparam integer HOLD = AO_MC_POSE_INTERVAL;
   localparam integer FLIGHT_W = 3;
   localparam integer GAP_W = 2;
   localparam [GAP_W-1:0] GAP_CYCLES = AO_MC_POSE_INTERVAL[GAP_W-1:0] - 1'b1;
@@ -171,7 +172,7 @@ module ao_motion_pose (
   // ---------------------------------------------------------------------------
   // Stage k of the valid chain holds the pose k cycles after its transfer.
   // Poses are at least four cycles apart, so the word register of stage 1
-  // and the entry of stage 5 each hold one pose at a time.
+  // and the entry held from stage 5 each hold one pose at a time.
   reg [  STAGES:1] pose_valid_s;
   reg [WORD_W-1:0] pose_word_s1;
 
@@ -229,17 +230,17 @@ module ao_motion_pose (
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 1 to 5: norm and matrix
+  // Stages 1 to 6: norm and matrix
   // ---------------------------------------------------------------------------
-  wire [  NORM_W-1:0] pose_norm_s5;
-  wire [MATRIX_W-1:0] pose_matrix_s5;
+  wire [  NORM_W-1:0] pose_norm_s6;
+  wire [MATRIX_W-1:0] pose_matrix_s6;
 
   ao_motion_pose_matrix u_matrix (
       .clk         (clk),
       .pm_quat_s1  (pose_quat_s1),
-      .pm_load_s4  (pose_valid_s[DECIDE-1]),
-      .pm_norm_s5  (pose_norm_s5),
-      .pm_matrix_s5(pose_matrix_s5)
+      .pm_load_s5  (pose_valid_s[DECIDE-1]),
+      .pm_norm_s6  (pose_norm_s6),
+      .pm_matrix_s6(pose_matrix_s6)
   );
 
   // The rest of the entry is taken from the word register before the next
@@ -250,7 +251,7 @@ module ao_motion_pose (
   reg [SEQ_W-1:0] pose_seq_s5;
 
   always @(posedge clk) begin
-    if (pose_valid_s[DECIDE-1]) begin
+    if (pose_valid_s[HOLD]) begin
       pose_time_s5  <= pose_word_s1[AO_PW_TIME_MSB:AO_PW_TIME_LSB];
       pose_quat_s5  <= pose_quat_s1;
       pose_trans_s5 <= pose_word_s1[AO_PW_TX_MSB:AO_PW_TZ_LSB];
@@ -279,43 +280,43 @@ module ao_motion_pose (
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 5: sequence, order and norm decision
+  // Stage 6: sequence, order and norm decision
   // ---------------------------------------------------------------------------
   reg pose_seeded_q;
   reg [SEQ_W-1:0] pose_expected;
   reg pose_last_valid;
   reg [TIME_W-1:0] pose_last_time;
 
-  wire pose_valid_s5;
-  wire pose_crc_ok_s5;
-  wire [SEQ_W-1:0] pose_gap_s5;
-  wire [TIME_W-1:0] pose_ahead_s5;
-  wire pose_later_s5;
-  wire pose_norm_bad_s5;
-  wire pose_reject_crc_s5;
-  wire pose_reject_format_s5;
-  wire pose_reject_order_s5;
-  wire pose_reject_norm_s5;
-  wire pose_accept_s5;
-  wire [SEQ_W-1:0] pose_lost_s5;
+  wire pose_valid_s6;
+  wire pose_crc_ok_s6;
+  wire [SEQ_W-1:0] pose_gap_s6;
+  wire [TIME_W-1:0] pose_ahead_s6;
+  wire pose_later_s6;
+  wire pose_norm_bad_s6;
+  wire pose_reject_crc_s6;
+  wire pose_reject_format_s6;
+  wire pose_reject_order_s6;
+  wire pose_reject_norm_s6;
+  wire pose_accept_s6;
+  wire [SEQ_W-1:0] pose_lost_s6;
 
-  assign pose_valid_s5 = pose_valid_s[DECIDE];
-  assign pose_crc_ok_s5 = pose_crc_ok_s[DECIDE];
-  assign pose_gap_s5 = pose_seq_s5 - pose_expected;
-  assign pose_ahead_s5 = pose_time_s5 - pose_last_time;
-  assign pose_later_s5 = ~pose_ahead_s5[TIME_W-1] & (pose_ahead_s5 != {TIME_W{1'b0}});
-  assign pose_norm_bad_s5 = (pose_norm_s5 > pose_norm_high) | (pose_norm_s5 < pose_norm_low);
+  assign pose_valid_s6 = pose_valid_s[DECIDE];
+  assign pose_crc_ok_s6 = pose_crc_ok_s[DECIDE];
+  assign pose_gap_s6 = pose_seq_s5 - pose_expected;
+  assign pose_ahead_s6 = pose_time_s5 - pose_last_time;
+  assign pose_later_s6 = ~pose_ahead_s6[TIME_W-1] & (pose_ahead_s6 != {TIME_W{1'b0}});
+  assign pose_norm_bad_s6 = (pose_norm_s6 > pose_norm_high) | (pose_norm_s6 < pose_norm_low);
 
-  assign pose_reject_crc_s5 = pose_valid_s5 & ~pose_crc_ok_s5;
-  assign pose_reject_format_s5 = pose_valid_s5 & pose_crc_ok_s5 & ~pose_kind_ok_s[DECIDE];
-  assign pose_reject_order_s5 = pose_valid_s5 & pose_crc_ok_s5 & pose_kind_ok_s[DECIDE] &
-      pose_last_valid & ~pose_later_s5;
-  assign pose_reject_norm_s5 = pose_valid_s5 & pose_crc_ok_s5 & pose_kind_ok_s[DECIDE] &
-      ~pose_reject_order_s5 & pose_norm_bad_s5;
-  assign pose_accept_s5 = pose_valid_s5 & pose_crc_ok_s5 & pose_kind_ok_s[DECIDE] &
-      ~pose_reject_order_s5 & ~pose_norm_bad_s5;
-  assign pose_lost_s5 = (pose_valid_s5 & pose_crc_ok_s5 & pose_seeded_q) ?
-      pose_gap_s5 : {SEQ_W{1'b0}};
+  assign pose_reject_crc_s6 = pose_valid_s6 & ~pose_crc_ok_s6;
+  assign pose_reject_format_s6 = pose_valid_s6 & pose_crc_ok_s6 & ~pose_kind_ok_s[DECIDE];
+  assign pose_reject_order_s6 = pose_valid_s6 & pose_crc_ok_s6 & pose_kind_ok_s[DECIDE] &
+      pose_last_valid & ~pose_later_s6;
+  assign pose_reject_norm_s6 = pose_valid_s6 & pose_crc_ok_s6 & pose_kind_ok_s[DECIDE] &
+      ~pose_reject_order_s6 & pose_norm_bad_s6;
+  assign pose_accept_s6 = pose_valid_s6 & pose_crc_ok_s6 & pose_kind_ok_s[DECIDE] &
+      ~pose_reject_order_s6 & ~pose_norm_bad_s6;
+  assign pose_lost_s6 = (pose_valid_s6 & pose_crc_ok_s6 & pose_seeded_q) ?
+      pose_gap_s6 : {SEQ_W{1'b0}};
 
   // Sequence rules without stale runs
   always @(posedge clk or negedge rst_n) begin
@@ -325,8 +326,8 @@ module ao_motion_pose (
     end else if (reg_resync || reg_pose_clear) begin
       pose_seeded_q <= 1'b0;
       pose_expected <= {SEQ_W{1'b0}};
-    end else if (pose_valid_s5) begin
-      if (!pose_crc_ok_s5) begin
+    end else if (pose_valid_s6) begin
+      if (!pose_crc_ok_s6) begin
         if (pose_seeded_q) begin
           pose_expected <= pose_expected + 1'b1;
         end
@@ -346,25 +347,25 @@ module ao_motion_pose (
     end else if (reg_pose_clear) begin
       pose_last_valid <= 1'b0;
       pose_last_time  <= {TIME_W{1'b0}};
-    end else if (pose_accept_s5) begin
+    end else if (pose_accept_s6) begin
       pose_last_valid <= 1'b1;
       pose_last_time  <= pose_time_s5;
     end
   end
 
-  // Accepted poses wait two stages so that the queue sees them at the
-  // stated intake latency.
-  reg [STAGES:DECIDE+1] pose_accept_s;
+  // Accepted poses wait one stage so that the queue sees them at the stated
+  // intake latency.
+  reg pose_accept_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pose_accept_s <= {(STAGES - DECIDE) {1'b0}};
+      pose_accept_s7 <= 1'b0;
     end else begin
-      pose_accept_s <= {pose_accept_s[STAGES-1:DECIDE+1], pose_accept_s5};
+      pose_accept_s7 <= pose_accept_s6;
     end
   end
 
-  assign pose_write_s7 = pose_accept_s[STAGES];
+  assign pose_write_s7 = pose_accept_s7;
 
   // ---------------------------------------------------------------------------
   // Pose queue
@@ -378,7 +379,7 @@ module ao_motion_pose (
   wire [ENTRY_W-1:0] pose_head;
   wire pose_head_valid;
 
-  assign pose_entry_s7 = {pose_time_s5, pose_quat_s5, pose_trans_s5, pose_matrix_s5};
+  assign pose_entry_s7 = {pose_time_s5, pose_quat_s5, pose_trans_s5, pose_matrix_s6};
   assign pose_head = pose_queue[pose_rd_ptr];
   assign pose_head_valid = pose_queue_level != {LEVEL_W{1'b0}};
 
@@ -571,14 +572,14 @@ module ao_motion_pose (
   always @(*) begin
     pose_count_next                        = {AO_PC_W{1'b0}};
     pose_count_next[AO_PC_RECEIVED]        = pose_take;
-    pose_count_next[AO_PC_ACCEPTED]        = pose_accept_s5;
-    pose_count_next[AO_PC_CRC]             = pose_reject_crc_s5;
-    pose_count_next[AO_PC_FORMAT]          = pose_reject_format_s5;
-    pose_count_next[AO_PC_ORDER]           = pose_reject_order_s5;
-    pose_count_next[AO_PC_NORM]            = pose_reject_norm_s5;
+    pose_count_next[AO_PC_ACCEPTED]        = pose_accept_s6;
+    pose_count_next[AO_PC_CRC]             = pose_reject_crc_s6;
+    pose_count_next[AO_PC_FORMAT]          = pose_reject_format_s6;
+    pose_count_next[AO_PC_ORDER]           = pose_reject_order_s6;
+    pose_count_next[AO_PC_NORM]            = pose_reject_norm_s6;
     pose_count_next[AO_PC_APPLIED]         = pose_mark_done & pose_cand_valid;
     pose_count_next[AO_PC_LATE]            = pose_end_wait & (reg_pose_wait != {WAIT_W{1'b0}});
-    pose_count_next[AO_PC_LOST_LSB+:SEQ_W] = pose_lost_s5;
+    pose_count_next[AO_PC_LOST_LSB+:SEQ_W] = pose_lost_s6;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -5,9 +5,9 @@
 module ao_motion_pose_matrix (
     clk,
     pm_quat_s1,
-    pm_load_s4,
-    pm_norm_s5,
-    pm_matrix_s5
+    pm_load_s5,
+    pm_norm_s6,
+    pm_matrix_s6
 );
 
   // The shared header holds every unit's constants, most unused here
@@ -71,16 +71,20 @@ module ao_motion_pose_matrix (
   // ---------------------------------------------------------------------------
   input wire clk;
   input wire [QUAT_BUS_W-1:0] pm_quat_s1;
-  input wire pm_load_s4;
-  output reg [AO_MC_NORM_W:0] pm_norm_s5;
-  output reg [MATRIX_W-1:0] pm_matrix_s5;
+  input wire pm_load_s5;
+  output reg [AO_MC_NORM_W:0] pm_norm_s6;
+  output reg [MATRIX_W-1:0] pm_matrix_s6;
 
   // ---------------------------------------------------------------------------
-  // Stages 1 and 2: split multiplies
+  // Stages 1 to 3: split multiplies
   // ---------------------------------------------------------------------------
-  reg signed [PART_LOW_W-1:0] pm_low_s2[0:PRODUCTS-1];
-  reg signed [PART_HIGH_W-1:0] pm_high_s2[0:PRODUCTS-1];
-  reg signed [PRODUCT_W-1:0] pm_product_s3[0:PRODUCTS-1];
+  // Each product takes its own copy of its operands in stage 2, because a
+  // component of the word feeds up to seven multipliers.
+  reg [QUAT_W-1:0] pm_op_a_s2[0:PRODUCTS-1];
+  reg [QUAT_W-1:0] pm_op_b_s2[0:PRODUCTS-1];
+  reg signed [PART_LOW_W-1:0] pm_low_s3[0:PRODUCTS-1];
+  reg signed [PART_HIGH_W-1:0] pm_high_s3[0:PRODUCTS-1];
+  reg signed [PRODUCT_W-1:0] pm_product_s4[0:PRODUCTS-1];
 
   genvar product;
   generate
@@ -88,28 +92,32 @@ module ao_motion_pose_matrix (
       localparam integer A = OPERAND_A[32*product+:32];
       localparam integer B = OPERAND_B[32*product+:32];
 
-      wire signed [QUAT_W-1:0] op_a_s1 = pm_quat_s1[A*QUAT_W+:QUAT_W];
-      wire [QUAT_W-1:0] op_b_s1 = pm_quat_s1[B*QUAT_W+:QUAT_W];
-      wire signed [LOW_W:0] op_b_low_s1 = {1'b0, op_b_s1[LOW_W-1:0]};
-      wire signed [HIGH_W-1:0] op_b_high_s1 = op_b_s1[QUAT_W-1:LOW_W];
-      wire signed [PRODUCT_W-1:0] sum_s2;
+      wire signed [QUAT_W-1:0] op_a_s2 = pm_op_a_s2[product];
+      wire signed [LOW_W:0] op_b_low_s2 = {1'b0, pm_op_b_s2[product][LOW_W-1:0]};
+      wire signed [HIGH_W-1:0] op_b_high_s2 = pm_op_b_s2[product][QUAT_W-1:LOW_W];
+      wire signed [PRODUCT_W-1:0] sum_s3;
 
       always @(posedge clk) begin
-        pm_low_s2[product]  <= op_a_s1 * op_b_low_s1;
-        pm_high_s2[product] <= op_a_s1 * op_b_high_s1;
+        pm_op_a_s2[product] <= pm_quat_s1[A*QUAT_W+:QUAT_W];
+        pm_op_b_s2[product] <= pm_quat_s1[B*QUAT_W+:QUAT_W];
       end
 
-      assign sum_s2 = {pm_high_s2[product], {LOW_W{1'b0}}} +
-          {{(PRODUCT_W - PART_LOW_W) {pm_low_s2[product][PART_LOW_W-1]}}, pm_low_s2[product]};
+      always @(posedge clk) begin
+        pm_low_s3[product]  <= op_a_s2 * op_b_low_s2;
+        pm_high_s3[product] <= op_a_s2 * op_b_high_s2;
+      end
+
+      assign sum_s3 = {pm_high_s3[product], {LOW_W{1'b0}}} +
+          {{(PRODUCT_W - PART_LOW_W) {pm_low_s3[product][PART_LOW_W-1]}}, pm_low_s3[product]};
 
       always @(posedge clk) begin
-        pm_product_s3[product] <= sum_s2;
+        pm_product_s4[product] <= sum_s3;
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 3: pair sums
+  // Stage 4: pair sums
   // ---------------------------------------------------------------------------
   function [SUM_W-1:0] widen;
     input [PRODUCT_W-1:0] value;
@@ -118,33 +126,32 @@ module ao_motion_pose_matrix (
     end
   endfunction
 
-  reg [SUM_W-1:0] pm_norm_wx_s4;
-  reg [SUM_W-1:0] pm_norm_yz_s4;
-  reg [SUM_W-1:0] pm_diag_s4[0:2];
-  reg [SUM_W-1:0] pm_off_s4[0:5];
+  // The norm takes w^2 + x^2 and the first diagonal sum y^2 + z^2
+  reg [SUM_W-1:0] pm_norm_wx_s5;
+  reg [SUM_W-1:0] pm_diag_s5[0:2];
+  reg [SUM_W-1:0] pm_off_s5[0:5];
 
   // Off-diagonal order: M01, M02, M10, M12, M20, M21
   always @(posedge clk) begin
-    pm_norm_wx_s4 <= widen(pm_product_s3[P_WW]) + widen(pm_product_s3[P_XX]);
-    pm_norm_yz_s4 <= widen(pm_product_s3[P_YY]) + widen(pm_product_s3[P_ZZ]);
-    pm_diag_s4[0] <= widen(pm_product_s3[P_YY]) + widen(pm_product_s3[P_ZZ]);
-    pm_diag_s4[1] <= widen(pm_product_s3[P_XX]) + widen(pm_product_s3[P_ZZ]);
-    pm_diag_s4[2] <= widen(pm_product_s3[P_XX]) + widen(pm_product_s3[P_YY]);
-    pm_off_s4[0]  <= widen(pm_product_s3[P_XY]) - widen(pm_product_s3[P_WZ]);
-    pm_off_s4[1]  <= widen(pm_product_s3[P_XZ]) + widen(pm_product_s3[P_WY]);
-    pm_off_s4[2]  <= widen(pm_product_s3[P_XY]) + widen(pm_product_s3[P_WZ]);
-    pm_off_s4[3]  <= widen(pm_product_s3[P_YZ]) - widen(pm_product_s3[P_WX]);
-    pm_off_s4[4]  <= widen(pm_product_s3[P_XZ]) - widen(pm_product_s3[P_WY]);
-    pm_off_s4[5]  <= widen(pm_product_s3[P_YZ]) + widen(pm_product_s3[P_WX]);
+    pm_norm_wx_s5 <= widen(pm_product_s4[P_WW]) + widen(pm_product_s4[P_XX]);
+    pm_diag_s5[0] <= widen(pm_product_s4[P_YY]) + widen(pm_product_s4[P_ZZ]);
+    pm_diag_s5[1] <= widen(pm_product_s4[P_XX]) + widen(pm_product_s4[P_ZZ]);
+    pm_diag_s5[2] <= widen(pm_product_s4[P_XX]) + widen(pm_product_s4[P_YY]);
+    pm_off_s5[0]  <= widen(pm_product_s4[P_XY]) - widen(pm_product_s4[P_WZ]);
+    pm_off_s5[1]  <= widen(pm_product_s4[P_XZ]) + widen(pm_product_s4[P_WY]);
+    pm_off_s5[2]  <= widen(pm_product_s4[P_XY]) + widen(pm_product_s4[P_WZ]);
+    pm_off_s5[3]  <= widen(pm_product_s4[P_YZ]) - widen(pm_product_s4[P_WX]);
+    pm_off_s5[4]  <= widen(pm_product_s4[P_XZ]) - widen(pm_product_s4[P_WY]);
+    pm_off_s5[5]  <= widen(pm_product_s4[P_YZ]) + widen(pm_product_s4[P_WX]);
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: norm and rounded elements
+  // Stage 5: norm and rounded elements
   // ---------------------------------------------------------------------------
   // Squares are never negative, so the norm sums are read unsigned.
-  wire [AO_MC_NORM_W:0] pm_norm_s4;
+  wire [AO_MC_NORM_W:0] pm_norm_s5;
 
-  assign pm_norm_s4 = {1'b0, pm_norm_wx_s4[SUM_W-2:0]} + {1'b0, pm_norm_yz_s4[SUM_W-2:0]};
+  assign pm_norm_s5 = {1'b0, pm_norm_wx_s5[SUM_W-2:0]} + {1'b0, pm_diag_s5[0][SUM_W-2:0]};
 
   // rnd(1 - 2 s, 20) on the diagonal and rnd(2 s, 20) off it
   function [MAT_W-1:0] diagonal;
@@ -165,30 +172,30 @@ module ao_motion_pose_matrix (
     end
   endfunction
 
-  wire [MATRIX_W-1:0] pm_matrix_s4;
+  wire [MATRIX_W-1:0] pm_matrix_s5;
 
-  assign pm_matrix_s4 = {
-    diagonal(pm_diag_s4[2]),
-    off_diagonal(pm_off_s4[5]),
-    off_diagonal(pm_off_s4[4]),
-    off_diagonal(pm_off_s4[3]),
-    diagonal(pm_diag_s4[1]),
-    off_diagonal(pm_off_s4[2]),
-    off_diagonal(pm_off_s4[1]),
-    off_diagonal(pm_off_s4[0]),
-    diagonal(pm_diag_s4[0])
+  assign pm_matrix_s5 = {
+    diagonal(pm_diag_s5[2]),
+    off_diagonal(pm_off_s5[5]),
+    off_diagonal(pm_off_s5[4]),
+    off_diagonal(pm_off_s5[3]),
+    diagonal(pm_diag_s5[1]),
+    off_diagonal(pm_off_s5[2]),
+    off_diagonal(pm_off_s5[1]),
+    off_diagonal(pm_off_s5[0]),
+    diagonal(pm_diag_s5[0])
   };
 
   // The result waits here until the pose is written to the queue
   always @(posedge clk) begin
-    if (pm_load_s4) begin
-      pm_norm_s5   <= pm_norm_s4;
-      pm_matrix_s5 <= pm_matrix_s4;
+    if (pm_load_s5) begin
+      pm_norm_s6   <= pm_norm_s5;
+      pm_matrix_s6 <= pm_matrix_s5;
     end
   end
 
-  // Sign bits of the norm sums are always zero
+  // Sign bit of the norm sum is always zero
   wire unused_norm_sign;
-  assign unused_norm_sign = pm_norm_wx_s4[SUM_W-1] ^ pm_norm_yz_s4[SUM_W-1];
+  assign unused_norm_sign = pm_norm_wx_s5[SUM_W-1];
 
 endmodule
