@@ -593,7 +593,7 @@ module ao_motion_pose (
   assign pose_idle = (pose_state == SEL_IDLE) & ~scr_mark_valid &
       (pose_in_flight == {FLIGHT_W{1'b0}}) & (pose_count == {AO_PC_W{1'b0}});
 
-  // Sequence and CRC fields are spent in stage 1
+  // Reserved bits of the pose word
   wire unused_word_s1;
   assign unused_word_s1 = ^pose_word_s1[AO_PW_KIND_LSB-1:AO_PW_QW_MSB+1];
 
