@@ -866,13 +866,12 @@ sorter. The groups are listed below.
 9.3 Results
 -----------
 
-The motion rows of the suite were run with ``make sim-test`` and ``JOBS=1``
-at ``6b92de7``, with the block's bound checkers compiled in. Every row passed
-except motion_counters, whose deposits did not yet have the name of the
-counter flops. Once the motion microarchitecture gave that name,
-motion_counters passed too. The whole set took 2 min 38 s, of which
-motion_identity_sweep took about 60 s to write and 23 s to simulate. Its 746,496 events all left
-bit-identical. The figures that the cases measure are listed below.
+The 28 motion rows of the suite were run with ``make sim-test`` and
+``JOBS=1`` at ``3d003bd``, with the block's bound checkers compiled in, and
+every one passed. The whole set took 2 min 45 s, of which
+motion_identity_sweep took about 60 s to write and 23 s to simulate. Its
+746,496 events all left bit-identical. The figures that the cases measure are
+listed below.
 
 .. table:: Motion figures
 
@@ -887,21 +886,23 @@ bit-identical. The figures that the cases measure are listed below.
    value
    kept values within 1/256 of a  motion_precision (model)              3.66 %
    boundary
+   reads taken before, on and     motion_register_meet                  12, 35 and 13
+   after their write's edge
    ============================== ===================================== ==================
 
 The stalled input stops one word past the bound, so one word is held outside
-the FIFO's 128 entries, which the specification allows. Twelve of the rows
-(motion_random_poses, motion_marks, motion_reset, motion_run_pause,
-motion_robust, motion_stall_full, motion_pose_checks, motion_smoke_stall,
-motion_edges, motion_precision, motion_full_queue and motion_sequence) also
-passed on seeds 101 to 103 through ``make regress``, before the block's bound
-checkers were added. motion_resets, added after these runs, passed in the
-suite and on seeds 101 to 106, as did motion_register_meet and
-motion_stall_full, and motion_wild passed on seeds 101 to 112.
+the FIFO's 128 entries, which the specification allows. On new seeds through
+``make regress``, motion_random_poses, motion_marks, motion_reset,
+motion_run_pause, motion_robust, motion_pose_checks, motion_smoke_stall,
+motion_edges, motion_precision, motion_full_queue and motion_sequence passed
+on seeds 101 to 103 before the bound checkers were added, motion_resets,
+motion_register_meet and motion_stall_full on seeds 101 to 106, and
+motion_wild on seeds 101 to 112.
 
-``make coverage`` over the motion rows at the same commit gave the figures
-below for the motion files and the shared units that the block instantiates
-(``ao_axil_slave``, ``ao_ram_1r1w`` and ``ao_reset_sync``).
+``make coverage`` over the motion rows at the same commit passed every row
+in Verilator and gave the figures below for the motion files and the shared
+units that the block instantiates (``ao_axil_slave``, ``ao_ram_1r1w`` and
+``ao_reset_sync``).
 
 .. table:: Motion coverage
 
@@ -915,13 +916,13 @@ below for the motion files and the shared units that the block instantiates
    ``ao_motion_intersect.v``    28 / 28      100.0    14 / 14      100.0
    ``ao_motion_rebin.v``        31 / 31      100.0    18 / 18      100.0
    ``ao_motion_format.v``       12 / 12      100.0    24 / 24      100.0
-   ``ao_motion_regs.v``         155 / 155    100.0    61 / 62      98.4
+   ``ao_motion_regs.v``         155 / 155    100.0    62 / 62      100.0
    arithmetic leaves and ROMs   215 / 216    99.5     12 / 12      100.0
    shared units                 35 / 35      100.0    34 / 36      94.4
-   total                        653 / 654    99.8     262 / 266    98.5
+   total                        653 / 654    99.8     263 / 266    98.9
    ============================ ============ ======== ============ ========
 
-Of the 50 motion cover bins, 49 were hit in that run. The missed bin is the
-SATURATED bit of STICKY, which only a counter deposit can reach, so
-motion_counters covers it now that its deposits run. The coverage run was
-not repeated after that.
+All 50 motion cover bins were hit. The missed line is one of
+``ao_motion_rcp_rom.v``, and the missed branches are one of
+``ao_motion_pose.v`` and two of ``ao_ram_1r1w.v``. None of them is explained
+or excluded yet.
