@@ -137,13 +137,16 @@ known issue and does not fail ``make test``.
                                                       test`` by ``motion_throughput`` (0.994 words a cycle on
                                                       20,000 events), and its synthesis was run once on an early
                                                       RTL (``make synth-motion``).
-   16   Motion synthesis misses the layout estimate   ``make synth-motion`` on an early RTL of the block missed
-                                                      the synthesis tool's layout estimate of 384 MHz by 17 ps
-                                                      (235,775 cells, 53,739 registers). The latest path is the
-                                                      pose unit's 49-bit sum of the squared quaternion parts,
-                                                      and the endpoint CORDIC and the intersect's reciprocal
-                                                      rank next by the ideal-clock view. The path is not yet
-                                                      split.
+   16   Motion synthesis misses the layout estimate   ``make synth-motion`` misses the synthesis tool's layout
+                                                      estimate of 384 MHz by 9 ps (236,150 cells, 53,857
+                                                      registers, 2 macros). The latest path is the pose unit's
+                                                      48-bit sum of two squared quaternion parts in one stage,
+                                                      which the tool builds as a ripple adder while it trades
+                                                      spare time for area, and by the ideal-clock view the pose
+                                                      matrix products, the intersect's quotient sum and the
+                                                      endpoint's transform products rank next. The sum is not
+                                                      yet split, and the block has no layout to show whether it
+                                                      closes there.
    17   Motion mutants open                           Of the 38 motion rows M195 to M232, 31 are killed and M223
                                                       is proved equivalent. M204 and M206 (the 4 RADIUS^2
                                                       product of the intersect), M219 and M220 (the reciprocal's

@@ -199,7 +199,7 @@ eight-core machine, most of them while it was loaded well past its cores.
 | `make synth` | recon build at full size | 7.5 min on a loaded machine, 5.3 GB |
 | `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | about 3 min and 2 min |
 | `make synth-sorter` | the whole sorter at its default parameters | 54 s |
-| `make synth-motion` | the whole motion corrector | 2.1 min on two threads |
+| `make synth-motion` | the whole motion corrector | 1.3 to 2.1 min on two threads |
 | `make regress SEEDS=N` | `top_long_random` and `sorter_long_random` on N further seeds from 101 | about 1.5 min a seed |
 | `make mutants-all` | every row of the mutation table | 27 min for the kernel rows with four jobs (release 1.1), 56 s for the sorter rows with three, 2.5 min for the motion rows with three |
 | `make pnr`, `make pnr-sens` | kernel builds at the pnr size through layout, from their unit netlists joined | 41.3 min (recon) and 31.0 min (sens) on six threads, one after the other |
@@ -262,7 +262,7 @@ run and mutation rows are not done yet (Known Issues).
 | Precision against float64, 18,000 pairs under 12 random poses up to 15 degrees and 30 mm | equal to the rounded float64 value, or within one where float64 is within 1/256 of a boundary | no failure; worst error 7.4e-5 of a unit, 3.7% of values near a boundary | `make test` (`motion_precision`) |
 | Throughput, events with time marks and poses ahead of them, output always ready | at least 0.98 words a cycle | 0.994 (20,040 words in 20,168 cycles) | `make test` (`motion_throughput`) |
 | Outputs, counters and registers against the model | bit for bit | every motion case of the suite | `make test` |
-| Synthesis, layout estimate, early RTL | 384 MHz | missed by 17 ps on the pose unit's norm sum, 235,775 cells, 53,739 registers, 2 macros | `make synth-motion` |
+| Synthesis, layout estimate | 384 MHz | missed by 9 ps on the pose unit's 48-bit norm sum, 236,150 cells, 53,857 registers, 2 macros | `make synth-motion` |
 
 The CI run gives the figures below for all three blocks together.
 
@@ -286,7 +286,7 @@ target of their plans, with the routed figures of the shipped RTL, apart
 from the mutation rows M60 and M72, which are waived. The main open items
 belong to the motion corrector: its closure (a throughput target of its own,
 layout, routed proofs and gate level) is not done, its early synthesis
-misses the layout estimate by 17 ps, and six of its 38 mutation rows are
+misses the layout estimate by 9 ps, and six of its 38 mutation rows are
 listed open. The flat synthesis netlists are not proved, because layout
 takes the units joined, which are.
 
