@@ -586,6 +586,13 @@ and POSES_APPLIED is incremented. A mark without a candidate leaves the pose
 in force as it was. Poses that arrive after their mark has left are applied
 at the next mark, if still the newest by then.
 
+A mark leaves the screen at most POSE_WAIT + P + 28 cycles after it reaches
+stage 0, where P is the number of poses that it pops. Every cycle of the
+selection either pops a pose or, with the queue empty, counts towards
+POSE_WAIT, and the bank wait of section 7.4 is over by the 28th cycle. P has
+no fixed limit, because poses that arrive during the wait with a time not
+later than the mark are popped as well.
+
 Only the wait depends on cycles. A stream in which every pose arrives ahead
 of the marks that need it, and the pose stream holds a pose later than every
 mark, gives the same output for any timing while POSE_WAIT covers the intake
