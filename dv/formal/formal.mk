@@ -5,7 +5,7 @@ FORMAL_SBY   ?= sby
 FORMAL_BUILD := build/formal
 
 FORMAL_PROOFS        := arbiter rmw control screen lane fnorm_zero sorter_merge sorter_input \
-                        sorter_window sorter_delayed
+                        sorter_window sorter_delayed motion_pose motion_flow
 FORMAL_TASKS_arbiter := iter1 iter2 wide_iter1 wide_iter2 cover_iter1 cover_iter2 cover_wide
 FORMAL_TASKS_rmw     := lat1 lat2 cover_lat1 cover_lat2
 FORMAL_TASKS_control := drain cover
@@ -17,6 +17,8 @@ FORMAL_TASKS_sorter_merge := order nolate cover tree cover_tree
 FORMAL_TASKS_sorter_input := screen cover
 FORMAL_TASKS_sorter_window := group cover
 FORMAL_TASKS_sorter_delayed := queue cover
+FORMAL_TASKS_motion_pose := bank cover
+FORMAL_TASKS_motion_flow := balance cover
 
 FORMAL_RUNS := $(foreach p,$(FORMAL_PROOFS),$(addprefix formal-$(p)-,$(FORMAL_TASKS_$(p))))
 
