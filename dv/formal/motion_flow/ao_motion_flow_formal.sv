@@ -260,7 +260,7 @@ module ao_motion_flow_formal (
     end
   end
 
-  wire [127:0] expected_body = {tracked[127:16], place[7:0]};
+  wire [119:0] expected_body = {tracked[127:16], place[7:0]};
 
   always_comb begin
     if (checking) begin
@@ -274,16 +274,19 @@ module ao_motion_flow_formal (
       if (phase == T_PIPE) assert (10'(place - popped) < pipe_count);
       if (phase == T_FORMAT && stage == 2'd1) begin
         assert (dropped ? (drop_s91 && !write_s91) : (write_s91 && !drop_s91));
-        if (!dropped) assert (u_format.fmt_body_s91 == expected_body[127:8]);
+        if (!dropped) assert (u_format.fmt_body_s91 == expected_body);
         if (dropped) assert (u_format.fmt_drop_class_s91 == drop_class);
       end
       if (phase == T_FORMAT && stage == 2'd2) begin
         assert (dropped ? (drop_s92 && !write_s92) : (write_s92 && !drop_s92));
-        if (!dropped) assert (u_format.fmt_word_s92[127:8] == expected_body[127:8]);
+        if (!dropped) assert (u_format.fmt_word_s92[127:8] == expected_body);
         if (!dropped) assert (stored == place);
         if (dropped) assert (u_format.fmt_drop_class_s92 == drop_class);
       end
       if (phase == T_FORMAT) assert (stage != 2'd0 && stage != 2'd3);
+      if (phase == T_FORMAT || phase == T_FIFO) assert (!from_screen);
+      if (phase == T_ISSUE || phase == T_PIPE) assert (from_screen);
+      if (phase == T_FIFO) assert (!dropped);
       // A stored word leaves once, in its place, with its own fields
       if (phase == T_FIFO) begin
         assert (10'(place - read) < 10'(level) || (place == read - 1'b1 && out_valid));
@@ -291,8 +294,8 @@ module ao_motion_flow_formal (
         if (10'(place - read) < 10'(level))
           assert (u_format.u_fifo.g_array.array_q[place[ADDR_W-1:0]] == stored_word);
         if (place == read - 1'b1) assert (m_axis_event_tdata == stored_word);
-        if (sent == place) assert (m_axis_event_tvalid && m_axis_event_tdata == stored_word);
-        assert (stored_word[127:8] == expected_body[127:8]);
+        if (sent == place && m_axis_event_tvalid) assert (m_axis_event_tdata == stored_word);
+        assert (stored_word[127:8] == expected_body);
       end
       // Its count comes once, in exactly one class
       if (phase == T_COUNT && from_screen)

@@ -278,7 +278,7 @@ module ao_motion_pose_formal (
       cover (bank_write && (state == 2'd2));
       cover (pose_mark_done && (pose_level != '0));
       cover (pose_count[AO_PC_LATE]);
-      cover (pose_count[AO_PC_APPLIED] && (pose_bank != mark_bank));
+      cover (released && (pose_bank != bank_past));
     end
   end
 
