@@ -26,6 +26,8 @@ module ao_motion_format_checker (
   `include "ao_motion_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam [7:0] DEPTH = AO_MC_FIFO_DEPTH[7:0];
+
   wire send = m_axis_event_tvalid & m_axis_event_tready;
   wire write_s90 = reb_valid & (reb_marker | (reb_drop == AO_MC_DROP_NONE));
   wire drop_s90 = reb_valid & ~reb_marker & (reb_drop != AO_MC_DROP_NONE);
@@ -35,10 +37,10 @@ module ao_motion_format_checker (
   // FIFO and credit
   // ---------------------------------------------------------------------------
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fmt_write_s92 |-> fmt_level < AO_MC_FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_write_s92 |-> fmt_level < DEPTH);
 
   a_level_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fmt_level <= AO_MC_FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_level <= DEPTH);
 
   a_credit_return :
   assert property (@(posedge clk) disable iff (!rst_n)

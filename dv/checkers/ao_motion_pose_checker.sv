@@ -24,7 +24,8 @@ module ao_motion_pose_checker (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer QUIET_W = AO_MC_WAIT_W + 2;
-  localparam integer WAIT_EXTRA = AO_MC_BANK_READ_STAGE + 1;
+  localparam integer EXTRA_CYCLES = AO_MC_BANK_READ_STAGE + 1;
+  localparam [QUIET_W-1:0] WAIT_EXTRA = EXTRA_CYCLES[QUIET_W-1:0];
 
   wire waiting = scr_mark_valid & ~pose_mark_done;
   wire [4:0] target_count = pose_bank ? pose_count_0 : pose_count_1;

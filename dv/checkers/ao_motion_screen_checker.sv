@@ -30,6 +30,8 @@ module ao_motion_screen_checker (
     else after_reset <= 1'b0;
   end
 
+  localparam [7:0] DEPTH = AO_MC_FIFO_DEPTH[7:0];
+
   wire take = s_axis_event_tvalid & s_axis_event_tready;
   wire [3:0] rejects = scr_count[AO_SC_CRYSTAL:AO_SC_CRC];
 
@@ -43,7 +45,7 @@ module ao_motion_screen_checker (
   assert property (@(posedge clk) disable iff (!rst_n) take |-> scr_credit != 8'd0);
 
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) scr_credit <= AO_MC_FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) scr_credit <= DEPTH);
 
   // ---------------------------------------------------------------------------
   // Every word taken is counted once

@@ -18,7 +18,7 @@ FORMAL_TASKS_sorter_input := screen cover
 FORMAL_TASKS_sorter_window := group cover
 FORMAL_TASKS_sorter_delayed := queue cover
 FORMAL_TASKS_motion_pose := bank cover
-FORMAL_TASKS_motion_flow := balance cover
+FORMAL_TASKS_motion_flow := balance cover cover_full
 
 FORMAL_RUNS := $(foreach p,$(FORMAL_PROOFS),$(addprefix formal-$(p)-,$(FORMAL_TASKS_$(p))))
 

@@ -136,6 +136,12 @@ module ao_motion_flow_formal (
     if (pose_mark_done) assume (scr_mark_valid);
   end
 
+  // The FIFO cover task follows no word, so that it reaches the full FIFO
+  // within the time limit.
+`ifdef AO_FLOW_NO_TRACK
+  always_comb assume (!track_pick);
+`endif
+
   // ---------------------------------------------------------------------------
   // Counts of the path
   // ---------------------------------------------------------------------------
@@ -291,8 +297,10 @@ module ao_motion_flow_formal (
       if (phase == T_FIFO) begin
         assert (10'(place - read) < 10'(level) || (place == read - 1'b1 && out_valid));
         assert (10'(place - sent) < 10'(stored - sent));
+`ifndef AO_FLOW_NO_TRACK
         if (10'(place - read) < 10'(level))
           assert (u_format.u_fifo.g_array.array_q[place[ADDR_W-1:0]] == stored_word);
+`endif
         if (place == read - 1'b1) assert (m_axis_event_tdata == stored_word);
         if (sent == place && m_axis_event_tvalid) assert (m_axis_event_tdata == stored_word);
         assert (stored_word[127:8] == expected_body);
@@ -349,11 +357,14 @@ module ao_motion_flow_formal (
   // ---------------------------------------------------------------------------
   always_comb begin
     if (checking) begin
+`ifdef AO_FLOW_NO_TRACK
+      cover (level == (ADDR_W + 1)'(DEPTH));
+`else
       cover (phase == T_COUNT && !from_screen && !dropped);
       cover (phase == T_COUNT && dropped);
       cover (phase == T_COUNT && from_screen);
       cover (scr_mark_valid && !pose_mark_done && s_axis_event_tvalid && valid_s1);
-      cover (level == (ADDR_W + 1)'(DEPTH));
+`endif
     end
   end
 
