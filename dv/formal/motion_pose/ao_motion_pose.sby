@@ -15,7 +15,7 @@ cover: smtbmc yices
 
 [script]
 read_slang -I rtl/include --top ao_motion_pose_formal ao_crc8.v ao_motion_pose_matrix.v ao_motion_pose.v ao_motion_pose_formal.sv
-cutpoint w:*u_matrix.pm_matrix_s5* w:*u_matrix.pm_norm_s5*
+cutpoint w:*u_matrix.pm_matrix_s6* w:*u_matrix.pm_norm_s6*
 prep -top ao_motion_pose_formal
 memory_map
 opt -fast
