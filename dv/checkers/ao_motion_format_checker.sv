@@ -3,6 +3,7 @@
 // =============================================================================
 
 module ao_motion_format_checker #(
+    parameter integer COUNT_W  = 5,
     parameter integer DEPTH    = 128,
     parameter integer LEVEL_W  = 8,
     parameter integer FLIGHT_W = 7
@@ -21,7 +22,8 @@ module ao_motion_format_checker #(
     input wire [ LEVEL_W-1:0] fmt_level,
     input wire [FLIGHT_W-1:0] fmt_in_flight,
     input wire [         1:0] fmt_credit,
-    input wire                fmt_idle
+    input wire                fmt_idle,
+    input wire [ COUNT_W-1:0] fmt_count
 );
 
   reg after_reset;
@@ -110,6 +112,28 @@ module ao_motion_format_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fmt_idle |-> !m_axis_event_tvalid && fmt_level == '0 && fmt_in_flight == '0);
 
+  // The shared header holds every unit's constants, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ao_motion_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Drops and sent words are counted once, in their class
+  // ---------------------------------------------------------------------------
+  wire [2:0] drops = fmt_count[AO_FC_TOF:AO_FC_MISS];
+  wire drop_s90 = reb_valid && !reb_marker && (reb_drop != AO_MC_DROP_NONE);
+
+  a_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(drops));
+
+  a_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drop_s90 |-> ##3 drops == (3'b001 << ($past(reb_drop, 3) - 2'd1)));
+
+  a_sent_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent |=> $onehot(fmt_count[AO_FC_MARKERS:AO_FC_EVENTS]));
+
 endmodule
 
 bind ao_motion_format ao_motion_format_checker #(
@@ -131,5 +155,6 @@ bind ao_motion_format ao_motion_format_checker #(
     .fmt_level          (fmt_level),
     .fmt_in_flight      (fmt_in_flight),
     .fmt_credit         (fmt_credit),
-    .fmt_idle           (fmt_idle)
+    .fmt_idle           (fmt_idle),
+    .fmt_count          (fmt_count)
 );

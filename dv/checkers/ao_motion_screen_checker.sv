@@ -3,6 +3,7 @@
 // =============================================================================
 
 module ao_motion_screen_checker #(
+    parameter integer COUNT_W  = 15,
     parameter integer CREDIT_W = 8,
     parameter integer DEPTH    = 128
 ) (
@@ -23,7 +24,8 @@ module ao_motion_screen_checker #(
     input wire [       111:0] scr_word,
     input wire                scr_mark_valid,
     input wire [        47:0] scr_mark_time,
-    input wire                scr_idle
+    input wire                scr_idle,
+    input wire [ COUNT_W-1:0] scr_count
 );
 
   reg after_reset;
@@ -108,6 +110,22 @@ module ao_motion_screen_checker #(
   a_idle :
   assert property (@(posedge clk) disable iff (!rst_n) scr_idle |-> !scr_valid && !scr_mark_valid);
 
+  // The shared header holds every unit's constants, most unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "ao_motion_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // A word that is not issued is counted in one reject class
+  // ---------------------------------------------------------------------------
+  wire [3:0] rejects = scr_count[AO_SC_CRYSTAL:AO_SC_CRC];
+
+  a_one_reject :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rejects));
+
+  a_reject_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) scr_return_s1 |=> $onehot(rejects));
+
 endmodule
 
 bind ao_motion_screen ao_motion_screen_checker #(
@@ -131,5 +149,6 @@ bind ao_motion_screen ao_motion_screen_checker #(
     .scr_word           (scr_word),
     .scr_mark_valid     (scr_mark_valid),
     .scr_mark_time      (scr_mark_time),
-    .scr_idle           (scr_idle)
+    .scr_idle           (scr_idle),
+    .scr_count          (scr_count)
 );
