@@ -309,12 +309,12 @@ sections 1 and 2.
               FLOOR above zero it returns the same, and    scale, depth 4; sens sweep datapath,
               so do the sens lane scale and the sens       depth 18
               sweep datapath
-   motion_    a pose bank is written only while a mark     pose unit, matrix and norm cut;
+   motion     a pose bank is written only while a mark     pose unit, matrix and norm cut;
    pose       waits and never while a word that names it   k-induction, depth 4
               is before the bank read stage; the bank
               counts are exact; a mark leaves within
               POSE_WAIT + P + 28 cycles
-   motion_    every word taken has one fate, sent in       screen and output unit, FIFO of 128,
+   motion     every word taken has one fate, sent in       screen and output unit, FIFO of 128,
    flow       order or counted once; credit and the words  the datapath as an abstract in-order
               held add up to the FIFO depth, and the FIFO  pipeline; k-induction, depth 4; full
               is never written while full                  FIFO covered at step 136
