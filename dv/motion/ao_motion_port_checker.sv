@@ -34,11 +34,15 @@ module ao_motion_port_checker (
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int POSE_INTERVAL = 4;
 
   // Read by the testbench for its summary
-  int unsigned failures = 0;
+  int unsigned port_failures = 0;
+  int unsigned axil_failures;
+  int unsigned failures;
+  logic        write_open;
+
+  assign failures = port_failures + axil_failures;
 
   // ---------------------------------------------------------------------------
   // Reset window
@@ -65,21 +69,21 @@ module ao_motion_port_checker (
   quiet_ready_a :
   assert property (@(posedge aclk) quiet |-> ready_outputs == '0)
   else begin
-    failures++;
+    port_failures++;
     $error("ready output %b high in reset or in the release cycle", ready_outputs);
   end
 
   quiet_valid_a :
   assert property (@(posedge aclk) quiet |-> valid_outputs == '0)
   else begin
-    failures++;
+    port_failures++;
     $error("valid output %b high in reset or in the release cycle", valid_outputs);
   end
 
   known_a :
   assert property (@(posedge aclk) !quiet |-> !$isunknown({ready_outputs, valid_outputs, irq}))
   else begin
-    failures++;
+    port_failures++;
     $error("handshake output or irq unknown");
   end
 
@@ -93,7 +97,7 @@ module ao_motion_port_checker (
       s_axis_event_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("input event word withdrawn or changed before tready");
   end
 
@@ -104,7 +108,7 @@ module ao_motion_port_checker (
       s_axis_pose_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("pose word withdrawn or changed before tready");
   end
 
@@ -115,7 +119,7 @@ module ao_motion_port_checker (
       m_axis_event_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("output word withdrawn or changed before tready");
   end
 
@@ -124,7 +128,7 @@ module ao_motion_port_checker (
       m_axis_event_tdata
   ))
   else begin
-    failures++;
+    port_failures++;
     $error("output word unknown");
   end
 
@@ -134,78 +138,20 @@ module ao_motion_port_checker (
       s_axis_pose_tvalid && s_axis_pose_tready |=>
       !(s_axis_pose_tvalid && s_axis_pose_tready) [* (POSE_INTERVAL - 1)])
   else begin
-    failures++;
+    port_failures++;
     $error("pose words taken less than %0d cycles apart", POSE_INTERVAL);
   end
 
   // ---------------------------------------------------------------------------
   // Register accesses
   // ---------------------------------------------------------------------------
-  axil_b_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
-      s_axil_bresp
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite B withdrawn or changed before bready");
-  end
-
-  axil_r_hold_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
-      {s_axil_rdata, s_axil_rresp}
-  ))
-  else begin
-    failures++;
-    $error("AXI4-Lite R withdrawn or changed before rready");
-  end
-
-  // Open counts of address, data and response handshakes
-  int unsigned aw_taken;
-  int unsigned w_taken;
-  int unsigned b_taken;
-  int unsigned ar_taken;
-  int unsigned r_taken;
-
-  always @(posedge aclk or negedge aresetn) begin
-    if (!aresetn) begin
-      aw_taken <= 0;
-      w_taken  <= 0;
-      b_taken  <= 0;
-      ar_taken <= 0;
-      r_taken  <= 0;
-    end else begin
-      aw_taken <= aw_taken + (s_axil_awvalid && s_axil_awready);
-      w_taken  <= w_taken + (s_axil_wvalid && s_axil_wready);
-      b_taken  <= b_taken + (s_axil_bvalid && s_axil_bready);
-      ar_taken <= ar_taken + (s_axil_arvalid && s_axil_arready);
-      r_taken  <= r_taken + (s_axil_rvalid && s_axil_rready);
-    end
-  end
-
-  b_after_write_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_bvalid |-> aw_taken > b_taken && w_taken > b_taken)
-  else begin
-    failures++;
-    $error("AXI4-Lite B without a write whose AW and W were taken");
-  end
-
-  r_after_read_a :
-  assert property (@(posedge aclk) disable iff (!aresetn) s_axil_rvalid |-> ar_taken > r_taken)
-  else begin
-    failures++;
-    $error("AXI4-Lite R without a read whose AR was taken");
-  end
-
-  error_zero_a :
-  assert property (@(posedge aclk) disable iff (!aresetn)
-      s_axil_rvalid && s_axil_rresp == RESP_SLVERR |-> s_axil_rdata == '0)
-  else begin
-    failures++;
-    $error("AXI4-Lite read error with data %08h", s_axil_rdata);
-  end
+  ao_axil_port_checker #(
+      .ADDR_W(12)
+  ) u_axil (
+      .*,
+      .failures  (axil_failures),
+      .write_open(write_open)
+  );
 
   // ---------------------------------------------------------------------------
   // Interrupt
@@ -243,15 +189,13 @@ module ao_motion_port_checker (
     end
   end
 
-  wire write_open = aw_taken != b_taken || w_taken != b_taken;
-
   irq_enabled_a :
   assert property (@(posedge aclk) disable iff (quiet)
       irq_enable_known && irq_enable == '0 && !write_open && $past(
       !write_open
   ) |-> !irq)
   else begin
-    failures++;
+    port_failures++;
     $error("irq high while IRQ_ENABLE is zero");
   end
 
@@ -261,7 +205,7 @@ module ao_motion_port_checker (
       {read_addr[11:2], 2'b00} == ADDR_STICKY && irq_enable_known &&
       (s_axil_rdata[4:0] & irq_enable) != '0 |-> irq)
   else begin
-    failures++;
+    port_failures++;
     $error("irq low while STICKY %02h holds a bit of IRQ_ENABLE %02h", s_axil_rdata[4:0],
            irq_enable);
   end
