@@ -68,13 +68,13 @@ The figures of the data path are listed below.
    ===================== ========================= ========================= ==================== =======
    Target                Required                  Measured                  Make target          State
    ===================== ========================= ========================= ==================== =======
-   Throughput, full size at most 16 cycles an      11.020 cycles an event    make throughput      met
+   Throughput, full size at most 16 cycles an      11.076 cycles an event    make throughput      met
                          event on average (about
                          24 million events a
                          second), 100,000 events
                          of a uniform cylinder,
                          200 ps, 2 mm voxels
-   Throughput, pnr size  as above, 10,000 events   8.291 cycles an event     make throughput-pnr  met
+   Throughput, pnr size  as above, 10,000 events   8.385 cycles an event     make throughput-pnr  met
    Throughput in CI      as above, 20,000 events   14.957 and 8.586 cycles   make test            met
                          at full size and 3,000 at an event                  top_throughput_full,
                          the pnr size                                        top_throughput_pnr
@@ -374,15 +374,14 @@ threads on a shared eight-core machine, unless the row says otherwise.
    ================ ============================================ ================= ===================================
    Target           Work                                         Result            Run time
    ================ ============================================ ================= ===================================
-   throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.291     14 min 39 s with one build job,
-                                                                                   from a clean build folder
+   throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.385     12 min 23 s from a clean build
+                                                                                   folder beside other jobs
    synth-pnr        recon build at the pnr size                  +22 ps            about 3 min
    synth-sens-pnr   sens build at the pnr size                   +2 ps             about 2 min
    synth            recon build at the full size                 +37 ps            7 min 31 s, 5.3 GB
    regress SEEDS=1  top_long_random on seed 101                  passed            1 min 29 s
-   throughput       throughput at the full size, 100,000 events  passed, 11.020    19 min 31 s from a clean build
-                                                                                   folder, of which 5 min 17 s of
-                                                                                   simulation
+   throughput       throughput at the full size, 100,000 events  passed, 11.076    21 min 41 s from a clean build
+                                                                                   folder beside other jobs
    mutants-all      new rows M186 to M194 and M126               all killed        one job each; no run of the whole
                                                                                    table in this release
    pnr              recon build at the pnr size through layout   met, +163.2 ps    41.3 min on six threads

@@ -193,8 +193,8 @@ eight-core machine, most of them while it was loaded well past its cores.
 
 | Target | Work | Run time |
 |---|---|---|
-| `make throughput` | kernel throughput at full size, 100,000 events | 19.5 min from a clean build folder (simulation 5.3 min) |
-| `make throughput-pnr` | kernel throughput at the pnr size, 10,000 events | 14.7 min on one build job from a clean build folder |
+| `make throughput` | kernel throughput at full size, 100,000 events | 21.7 min from a clean build folder beside other jobs |
+| `make throughput-pnr` | kernel throughput at the pnr size, 10,000 events | 12.4 min from a clean build folder beside other jobs |
 | `make throughput-sorter` | sorter throughput under each policy, 318,000 to 333,000 singles each | 6.0 min from an empty build folder on two build jobs |
 | `make synth` | recon build at full size | 7.5 min on a loaded machine, 5.3 GB |
 | `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | about 3 min and 2 min |
@@ -218,8 +218,8 @@ measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | 11.020 cycles an event | `make throughput` |
-| Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.291 cycles an event | `make throughput-pnr` |
+| Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | 11.076 cycles an event | `make throughput` |
+| Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.385 cycles an event | `make throughput-pnr` |
 | Throughput at full size, 20,000 events, and at the pnr size, 3,000 events | at most 16 cycles an event | 14.957 and 8.586 cycles an event | `make test` (`top_throughput_full`, `top_throughput_pnr`) |
 | Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 2.1e-5 (`top_corners`), FLOOR by the rule of the specification | `make test` |
 | Forward projection at 100:1 contrast after one update, worst event | 2^-10 relative | 7.9e-6 over 7,695 events, 2.8% and 4.7% clamped by FLOOR | `make test` (`top_contrast`) |
