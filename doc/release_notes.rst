@@ -75,7 +75,7 @@ The figures of the data path are listed below.
                          of a uniform cylinder,
                          200 ps, 2 mm voxels
    Throughput, pnr size  as above, 10,000 events   8.385 cycles an event     make throughput-pnr  met
-   Throughput in CI      as above, 20,000 events   14.957 and 8.586 cycles   make test            met
+   Throughput in CI      as above, 20,000 events   15.007 and 8.680 cycles   make test            met
                          at full size and 3,000 at an event                  top_throughput_full,
                          the pnr size                                        top_throughput_pnr
    Per-event accuracy    forward projection within 2.09 x 10^-5 worst        make test            met
@@ -361,6 +361,11 @@ coverage builds.
    coverage      both blocks' suites with line, branch and      not timed apart
                  cover points
    ============= ============================================== ====================================
+
+Since then CI runs the six targets side by side under one job server
+(``make -j$(nproc) --output-sync=target ci``), with the motion corrector in
+every target, and the whole command passed in 25 min 21 s on the same
+eight-core machine (README, Measured results).
 
 5 Runs Outside CI
 =================

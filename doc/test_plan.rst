@@ -426,8 +426,8 @@ reach it.
 6.2 Results
 -----------
 
-The figures below were printed by ``make coverage`` in the CI run of the
-release on a clean clone, for both blocks together. Every test passed.
+The figures below were printed by ``make coverage`` in the CI run on a
+clean clone, for the three blocks together. Every test passed.
 
 .. table:: Coverage by file
 
@@ -435,6 +435,7 @@ release on a clean clone, for both blocks together. Every test passed.
    File                        Lines        %        Branches     %
    =========================== ============ ======== ============ ========
    ``ao_arbiter.v``            57 / 57      100.0    28 / 28      100.0
+   ``ao_axil_slave.v``         27 / 27      100.0    28 / 28      100.0
    ``ao_control.v``            59 / 59      100.0    38 / 38      100.0
    ``ao_fmul.v``               9 / 9        100.0    6 / 6        100.0
    ``ao_fnorm.v``              11 / 11      100.0    4 / 4        100.0
@@ -446,12 +447,28 @@ release on a clean clone, for both blocks together. Every test passed.
    ``ao_lane_issue.v``         23 / 23      100.0    6 / 6        100.0
    ``ao_lane_scale.v``         23 / 23      100.0    6 / 6        100.0
    ``ao_length_rom.v``         322 / 322    100.0    0 / 0        100.0
+   ``ao_motion_cordic.v``      1 / 1        100.0    4 / 4        100.0
+   ``ao_motion_delay.v``       4 / 4        100.0    0 / 0        100.0
+   ``ao_motion_endpoint.v``    12 / 12      100.0    18 / 18      100.0
+   ``ao_motion_format.v``      12 / 12      100.0    24 / 24      100.0
+   ``ao_motion_intersect.v``   28 / 28      100.0    14 / 14      100.0
+   ``ao_motion_mul.v``         13 / 13      100.0    0 / 0        100.0
+   ``ao_motion_pose.v``        89 / 89      100.0    55 / 56      98.2
+   ``ao_motion_pose_matrix.v`` 34 / 34      100.0    2 / 2        100.0
+   ``ao_motion_rcp_rom.v``     66 / 67      98.5     0 / 0        100.0
+   ``ao_motion_rebin.v``       31 / 31      100.0    18 / 18      100.0
+   ``ao_motion_recip.v``       15 / 15      100.0    2 / 2        100.0
+   ``ao_motion_regs.v``        155 / 155    100.0    62 / 62      100.0
+   ``ao_motion_rsq_rom.v``     99 / 99      100.0    0 / 0        100.0
+   ``ao_motion_sat.v``         0 / 0        100.0    2 / 2        100.0
+   ``ao_motion_screen.v``      44 / 44      100.0    24 / 24      100.0
+   ``ao_motion_sqrt.v``        17 / 17      100.0    4 / 4        100.0
    ``ao_ram_1r1w.v``           10 / 10      100.0    10 / 10      100.0
    ``ao_ratio.v``              69 / 69      100.0    32 / 32      100.0
    ``ao_recip.v``              40 / 40      100.0    2 / 2        100.0
    ``ao_recip_seed_rom.v``     66 / 66      100.0    0 / 0        100.0
    ``ao_recon.v``              4 / 4        100.0    28 / 28      100.0
-   ``ao_regs.v``               126 / 126    100.0    104 / 104    100.0
+   ``ao_regs.v``               96 / 96      100.0    80 / 80      100.0
    ``ao_reset_sync.v``         1 / 1        100.0    2 / 2        100.0
    ``ao_return.v``             22 / 22      100.0    4 / 4        100.0
    ``ao_rmw.v``                33 / 33      100.0    26 / 26      100.0
@@ -464,31 +481,30 @@ release on a clean clone, for both blocks together. Every test passed.
    ``ao_setup_endpoint.v``     20 / 20      100.0    12 / 12      100.0
    ``ao_setup_length.v``       30 / 30      100.0    2 / 2        100.0
    ``ao_setup_mul.v``          12 / 12      100.0    6 / 6        100.0
-   ``ao_setup_recip.v``        none                  none
    ``ao_setup_record.v``       31 / 31      100.0    8 / 8        100.0
    ``ao_setup_slope.v``        29 / 29      100.0    0 / 0        100.0
    ``ao_setup_window.v``       35 / 35      100.0    8 / 8        100.0
-   ``ao_sorter.v``             none                  none
    ``ao_sorter_delayed.v``     41 / 41      100.0    45 / 46      97.8
    ``ao_sorter_format.v``      6 / 6        100.0    10 / 10      100.0
    ``ao_sorter_input.v``       26 / 26      100.0    41 / 42      97.6
    ``ao_sorter_merge.v``       13 / 13      100.0    12 / 12      100.0
    ``ao_sorter_merge_node.v``  52 / 52      100.0    24 / 24      100.0
-   ``ao_sorter_pair.v``        49 / 49      100.0    68 / 68      100.0
+   ``ao_sorter_pair.v``        49 / 49      100.0    70 / 70      100.0
    ``ao_sorter_queue.v``       12 / 12      100.0    30 / 30      100.0
-   ``ao_sorter_regs.v``        130 / 130    100.0    92 / 92      100.0
+   ``ao_sorter_regs.v``        104 / 104    100.0    68 / 68      100.0
    ``ao_sorter_window.v``      37 / 37      100.0    44 / 44      100.0
-   ``ao_stepper.v``            182 / 182    100.0    24 / 24      100.0
+   ``ao_stepper.v``            199 / 199    100.0    26 / 26      100.0
    ``ao_sweep.v``              48 / 48      100.0    46 / 46      100.0
    ``ao_sweep_sens.v``         19 / 19      100.0    0 / 0        100.0
    ``ao_sweep_update.v``       33 / 33      100.0    6 / 6        100.0
    ``ao_tof_table.v``          7 / 7        100.0    4 / 4        100.0
-   total                       2177 / 2177  100.0    1018 / 1020  99.8
+   total                       2785 / 2786  100.0    1231 / 1234  99.8
    =========================== ============ ======== ============ ========
 
-Both totals are above the 90 % limit. Two branch points outside the
-exclusions were missed, one in the delayed window and one in the input
-screen. ``ao_setup_recip.v`` and ``ao_sorter.v`` hold instances only, so they
+Both totals are above the 90 % limit. One line and three branch points
+outside the exclusions were missed: a line of the motion reciprocal's seed
+table, and branch points in the motion pose intake, the sorter's delayed
+window and its input screen. ``ao_setup_recip.v`` and ``ao_sorter.v`` hold instances only, so they
 have no statement to count. The cover bins hit are given below by group.
 
 .. table:: Cover bins by group
@@ -507,10 +523,11 @@ have no statement to count. The cover bins hit are given below by group.
    ============= ======== ========
 
 No bin was missed and none is excluded. With the 37 bins of the sorter
-(section 8), the CI run hit 169 of 169.
+(section 8) and the 50 of the motion corrector (section 9), the CI run hit
+219 of 219.
 
-The whole CI run, of which coverage is the last step, took 38 min 7 s on
-the 8-core machine.
+The whole CI run, in which coverage runs beside the other targets, took
+25 min 21 s on the 8-core machine.
 
 7 Not Yet Tested
 ================

@@ -220,7 +220,7 @@ measured it.
 |---|---|---|---|
 | Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | 11.076 cycles an event | `make throughput` |
 | Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.385 cycles an event | `make throughput-pnr` |
-| Throughput at full size, 20,000 events, and at the pnr size, 3,000 events | at most 16 cycles an event | 14.957 and 8.586 cycles an event | `make test` (`top_throughput_full`, `top_throughput_pnr`) |
+| Throughput at full size, 20,000 events, and at the pnr size, 3,000 events | at most 16 cycles an event | 15.007 and 8.680 cycles an event | `make test` (`top_throughput_full`, `top_throughput_pnr`) |
 | Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 2.1e-5 (`top_corners`), FLOOR by the rule of the specification | `make test` |
 | Forward projection at 100:1 contrast after one update, worst event | 2^-10 relative | 7.9e-6 over 7,695 events, 2.8% and 4.7% clamped by FLOOR | `make test` (`top_contrast`) |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.023% (`top_smoke_4lane`) | `make test` |
@@ -268,10 +268,10 @@ The CI run gives the figures below for all three blocks together.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Line and branch coverage of the RTL, after listed exclusions | 90% | 100.0% of 2,177 lines, 99.8% of 1,020 branches | `make coverage` |
-| Test plan cover points | all | 169 of 169 | `make coverage` |
-| Proofs at the formal sizes | all | 45 of 45 tasks, 32 of the kernel and 13 of the sorter | `make formal` |
-| CI command on a fresh clone, empty home folder, on eight cores and on two (`-j2`) | aim of 30 min on eight cores | to be measured on eight cores, to be measured on two | `.ci/run` |
+| Line and branch coverage of the RTL, after listed exclusions | 90% | 100.0% of 2,786 lines (one missed), 99.8% of 1,234 branches | `make coverage` |
+| Test plan cover points | all | 219 of 219 | `make coverage` |
+| Proofs at the formal sizes | all | 50 of 50 tasks, 32 of the kernel, 13 of the sorter and 5 of the motion corrector | `make formal` |
+| CI command on a fresh clone, empty home folder | aim of 30 min | 25 min 21 s on eight cores, passed (lint 33 s, elab 2 s, test 20.5 min, formal 16.4 min, mutants 23.6 min, coverage 25.1 min, side by side); about 90 min estimated on two cores from the 10,950 s of job time | `.ci/run` |
 
 The Release 1.1 Notes give the source of every figure, the Synthesis and
 Timing notes in `syn/` the counts, paths and layout state of both blocks, and
