@@ -439,9 +439,10 @@ hold while RUN is zero.
 CTRL.FLUSH (write one to set) ends an acquisition and is taken only while RUN
 is zero. While FLUSH is pending, every input returns to its unseeded state,
 clears its quiet mark and its timeout timer, and ends its run of order
-failures (section 5.2). Once the inputs hold nothing, the merge emits its
-remaining heads as if every input had sent a time word later than any other,
-and then one END element. END closes the open prompt group and every pending
+failures (section 5.2). While FLUSH is pending, the merge treats every input
+that holds nothing as if it had sent a time word later than any other, so it
+emits everything it holds, and one END element follows once the inputs and
+the merge hold nothing. END closes the open prompt group and every pending
 delayed interval, drains every FIFO and pair former to the outputs, and
 returns every node and window to its unseeded state (the wrap count and the
 mark index included). END itself writes no output word. When both formatters

@@ -160,10 +160,12 @@ cannot pass it or the node itself is waited on and holds nothing else. The
 wait runs down from the blocked node to the leaves and is registered once per
 input (``mg_wait``), so the input timers see it one cycle late.
 
-While FLUSH is pending and every input is idle, every leaf side is taken as
-quiet. The nodes then drain in key order, because a side only counts as quiet
-once its whole subtree is empty. When the tree is empty and the output buffer
-has room, the merge writes one END element and returns every node to its
+While FLUSH is pending, the leaf side of every input that is idle is taken as
+quiet. An input that runs ahead of silent inputs can then pass on its
+elements and empty in turn, and an idle input stays idle because the inputs
+are not ready under FLUSH. The nodes drain in key order, because a side only
+counts as quiet once its whole subtree is empty. When every input is idle,
+the tree is empty and the output buffer has room, the merge writes one END element and returns every node to its
 unseeded state (no last time, no last key, no floor). It writes nothing more
 until FLUSH clears.
 

@@ -209,7 +209,7 @@ module ao_sorter #(
       .in_ready   (in_ready),
       .in_elem    (in_elem),
       .in_quiet   (in_quiet),
-      .inputs_idle(&in_idle),
+      .in_idle    (in_idle),
       .mg_wait    (mg_wait),
       .mg_late    (mg_late),
       .mg_valid   (mg_valid),

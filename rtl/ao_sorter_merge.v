@@ -12,7 +12,7 @@ module ao_sorter_merge #(
     in_ready,
     in_elem,
     in_quiet,
-    inputs_idle,
+    in_idle,
     mg_wait,
     mg_late,
     mg_valid,
@@ -49,7 +49,7 @@ module ao_sorter_merge #(
   output wire [INPUTS-1:0] in_ready;
   input wire [INPUTS*AO_EL_W-1:0] in_elem;
   input wire [INPUTS-1:0] in_quiet;
-  input wire inputs_idle;
+  input wire [INPUTS-1:0] in_idle;
   output reg [INPUTS-1:0] mg_wait;
   output reg [INPUTS-1:0] mg_late;
 
@@ -70,17 +70,21 @@ module ao_sorter_merge #(
   // ---------------------------------------------------------------------------
   // Flush drain and END
   // ---------------------------------------------------------------------------
-  // Once the inputs hold nothing, every input is taken as quiet, so the
-  // nodes drain in key order. END follows when the tree is empty, once for
-  // each flush.
-  reg  mg_end_sent;
+  // Under FLUSH every input that holds nothing is taken as quiet on its own,
+  // because an input that runs ahead can only empty once the nodes pass on
+  // its elements. The inputs are not ready while FLUSH is pending, so an
+  // empty input stays empty. END follows once every input and the tree are
+  // empty, once for each flush.
+  reg              mg_end_sent;
 
-  wire mg_drain;
-  wire mg_tree_idle;
-  wire mg_out_room;
-  wire mg_end_push;
+  wire [INPUTS-1:0] mg_drain;
+  wire              mg_inputs_idle;
+  wire              mg_tree_idle;
+  wire              mg_out_room;
+  wire              mg_end_push;
 
-  assign mg_drain = cfg_flush & inputs_idle;
+  assign mg_drain       = {INPUTS{cfg_flush}} & in_idle;
+  assign mg_inputs_idle = &in_idle;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,7 +125,7 @@ module ao_sorter_merge #(
       assign in_ready[input_index] = ch_ready[LINK];
       assign ch_elem[LINK*AO_ME_W+:AO_ME_W] = {INDEX, in_elem[input_index*AO_EL_W+:AO_EL_W]};
       assign ch_mark[LINK] = mark;
-      assign ch_quiet[LINK] = mark | mg_drain;
+      assign ch_quiet[LINK] = mark | mg_drain[input_index];
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           mg_wait[input_index] <= 1'b0;
@@ -231,7 +235,7 @@ module ao_sorter_merge #(
 
   assign mg_out_room = ~mg_out_valid[1];
   assign root_ready = mg_out_room;
-  assign mg_end_push = mg_drain & mg_tree_idle & mg_out_room & ~mg_end_sent;
+  assign mg_end_push = cfg_flush & mg_inputs_idle & mg_tree_idle & mg_out_room & ~mg_end_sent;
 
   assign mg_end_elem = {{AO_SO_INPUT_W{1'b0}}, AO_EL_KIND_END, {AO_MEMBER_W{1'b0}}};
   assign mg_push = root_valid | mg_end_push;

@@ -14,7 +14,7 @@ module ao_sorter_merge_checker #(
     input wire [     INPUTS-1:0] in_valid,
     input wire [     INPUTS-1:0] in_ready,
     input wire [INPUTS*EL_W-1:0] in_elem,
-    input wire                   inputs_idle,
+    input wire [     INPUTS-1:0] in_idle,
     input wire [     INPUTS-1:0] mg_late,
     input wire                   mg_valid,
     input wire                   mg_ready,
@@ -60,7 +60,12 @@ module ao_sorter_merge_checker #(
       mg_valid && (mg_elem[AO_EL_KIND_LSB+:2] != AO_EL_KIND_END) |-> int'(pop_input) < INPUTS);
 
   a_inputs_idle_offer :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset) inputs_idle |-> in_valid == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || after_reset) (in_idle & in_valid) == '0);
+
+  // The per-input drain relies on an empty input staying empty under FLUSH
+  a_flush_idle_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || after_reset)
+      cfg_flush ##1 cfg_flush |-> (in_idle & $past(in_idle)) == $past(in_idle));
 
   // ---------------------------------------------------------------------------
   // Merged order by {time, input index}
@@ -94,7 +99,7 @@ module ao_sorter_merge_checker #(
   // END once a flush, after everything else
   // ---------------------------------------------------------------------------
   a_end_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n || after_reset) end_push |-> cfg_flush && inputs_idle);
+  assert property (@(posedge clk) disable iff (!rst_n || after_reset) end_push |-> cfg_flush && (&in_idle));
 
   a_end_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n || after_reset) end_push |-> tree_idle);
@@ -202,7 +207,7 @@ bind ao_sorter_merge ao_sorter_merge_checker #(
     .in_valid   (in_valid),
     .in_ready   (in_ready),
     .in_elem    (in_elem),
-    .inputs_idle(inputs_idle),
+    .in_idle    (in_idle),
     .mg_late    (mg_late),
     .mg_valid   (mg_valid),
     .mg_ready   (mg_ready),

@@ -10,7 +10,7 @@ module ao_sorter_merge_formal #(
     input logic [  1:0] in_valid,
     input logic [111:0] in_elem,
     input logic [  1:0] in_quiet,
-    input logic         inputs_idle,
+    input logic [  1:0] in_idle,
     input logic         mg_ready,
     input logic         track_pick,
     input logic         track_side,
@@ -48,7 +48,7 @@ module ao_sorter_merge_formal #(
       .in_ready   (in_ready),
       .in_elem    (in_elem),
       .in_quiet   (in_quiet),
-      .inputs_idle(inputs_idle),
+      .in_idle    (in_idle),
       .mg_wait    (mg_wait),
       .mg_late    (mg_late),
       .mg_valid   (mg_valid),
@@ -153,7 +153,7 @@ module ao_sorter_merge_formal #(
       assume (offer_right[AO_EL_KIND_LSB+1] == 1'b0);
       assume (offer_span_right[TIME_W-1:SPAN_W] == '0);
     end
-    if (inputs_idle) assume (in_valid == 2'b00);
+    assume ((in_idle & in_valid) == 2'b00);
   end
 
   genvar side;
@@ -169,8 +169,20 @@ module ao_sorter_merge_formal #(
     end
   end
 
+  // The inputs are not ready under FLUSH, so an empty input stays empty
+  logic [1:0] flush_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_idle <= 2'b00;
+    end else begin
+      flush_idle <= cfg_flush ? in_idle : 2'b00;
+    end
+  end
+
   always_comb begin
     if (checking && flush_held) assume (cfg_flush);
+    if (checking && cfg_flush) assume ((in_idle & flush_idle) == flush_idle);
     if (checking && end_sent) assume (in_valid == 2'b00);
   end
 
@@ -481,7 +493,7 @@ module ao_sorter_merge_formal #(
   // ---------------------------------------------------------------------------
   always_comb begin
     if (checking) begin
-      if (end_push) assert (cfg_flush && inputs_idle && head_valid == 2'b00 && !end_sent);
+      if (end_push) assert (cfg_flush && (&in_idle) && head_valid == 2'b00 && !end_sent);
       if (MONOTONE != 0) assert (node_late == 2'b00);
     end
   end

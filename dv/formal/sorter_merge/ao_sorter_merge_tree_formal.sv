@@ -42,7 +42,7 @@ module ao_sorter_merge_tree_formal (
       .in_ready   (in_ready),
       .in_elem    (in_elem),
       .in_quiet   (in_quiet),
-      .inputs_idle(1'b0),
+      .in_idle    ('0),
       .mg_wait    (mg_wait),
       .mg_late    (mg_late),
       .mg_valid   (mg_valid),
