@@ -380,7 +380,7 @@ integer planes i on the u axis.
        else:
            K  = mul(norm(D), recip(norm(|dc|)))     |du / dc|
            for b in (-1, N):
-               r = mulfix(b * 2^14 - ca, K, 0)     saturated to [-2^24, 2^24 - 1]
+               r = mulfix(b * 2^14 - ca, K, 0)     saturated to [-2^26, 2^26 - 1]
                if (du < 0) != (dc < 0): r = -r
                i_b = ua + r                       Q.14
            lo = max(lo, (min(i_-1, i_N) >> 14) - 1)
@@ -407,7 +407,10 @@ integer planes i on the u axis.
        targ = 0 ;  tstep = 0
 
 sve and swe are the estimates est of the two slopes, and sv40 and sw40 their
-corrected values s40. The term 2^7 of pv and pw places the bilinear fraction
+corrected values s40. The clip distance r saturates at 2^12 voxels, which is
+more than the distance from any table coordinate (within 2^11 voxels) to the
+far side of an image of up to 2^11 voxels a side, so the saturation never
+removes a plane that the line crosses. The term 2^7 of pv and pw places the bilinear fraction
 of section 6.4 at the nearest 2^-24 voxel. TOF is enabled when OPTIONS.TOF_EN
 is one in the recon build, and never in the sens build. The record fields pv
 and pw (44 bits), targ (40 bits) and tstep (36 bits) are kept modulo their

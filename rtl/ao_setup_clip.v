@@ -49,7 +49,9 @@ module ao_setup_clip (
   localparam integer SLOPE_PROD_W = XC_W + MW + 1;
   localparam integer CLIP_X_W = CW + 1;
   localparam integer CLIP_PROD_W = CLIP_X_W + MW + 1;
-  localparam integer PLANE_BITS_W = DW - FW;
+  localparam integer CROSS_W = AO_COORD_W + 2;
+  localparam integer CLIP_LIMIT_W = AO_COORD_W;
+  localparam integer PLANE_BITS_W = CROSS_W - FW;
 
   localparam integer SLOPE_BIAS_INT = AO_SLOPE_EST_FRAC;
   localparam integer COARSE_SHIFT = AO_SLOPE_EST_FRAC - 24;
@@ -61,8 +63,10 @@ module ao_setup_clip (
   localparam [BW-1:0] BOUND_LOW = BOUND_LOW_INT[BW-1:0];
   localparam [BW-1:0] BOUND_HIGH = BOUND_HIGH_INT[BW-1:0];
   localparam [BW-1:0] BW_ONE = {{(BW - 1) {1'b0}}, 1'b1};
-  localparam signed [SHIFT_W-1:0] CLIP_MIN = -(64'sd1 <<< 24);
-  localparam signed [SHIFT_W-1:0] CLIP_MAX = (64'sd1 <<< 24) - 64'sd1;
+  // r saturates at 2^12 voxels, past the far side of the image from any
+  // coordinate the tables hold (2^11 voxels plus the largest dimension)
+  localparam signed [SHIFT_W-1:0] CLIP_MIN = -(64'sd1 <<< CLIP_LIMIT_W);
+  localparam signed [SHIFT_W-1:0] CLIP_MAX = (64'sd1 <<< CLIP_LIMIT_W) - 64'sd1;
 
   input clk;
   input [XC_W-1:0] clp_xv_s16;
@@ -129,26 +133,26 @@ module ao_setup_clip (
   endfunction
 
   // Saturate r, apply the direction and add ua
-  function automatic signed [DW-1:0] plane_cross;
+  function automatic signed [CROSS_W-1:0] plane_cross;
     input signed [SHIFT_W-1:0] value;
     input flip;
     input signed [CW-1:0] origin;
-    reg signed [DW-1:0] offset;
-    reg signed [DW-1:0] origin_wide;
+    reg signed [CROSS_W-1:0] offset;
+    reg signed [CROSS_W-1:0] origin_wide;
     begin
-      if (value < CLIP_MIN) offset = CLIP_MIN[DW-1:0];
-      else if (value > CLIP_MAX) offset = CLIP_MAX[DW-1:0];
-      else offset = value[DW-1:0];
-      origin_wide = {origin[CW-1], origin};
+      if (value < CLIP_MIN) offset = CLIP_MIN[CROSS_W-1:0];
+      else if (value > CLIP_MAX) offset = CLIP_MAX[CROSS_W-1:0];
+      else offset = value[CROSS_W-1:0];
+      origin_wide = {{(CROSS_W - CW) {origin[CW-1]}}, origin};
       plane_cross = flip ? (origin_wide - offset) : (origin_wide + offset);
     end
   endfunction
 
   // Planes below a crossing, widened to the bound width
   function automatic signed [BW-1:0] plane_floor;
-    input signed [DW-1:0] crossing;
+    input signed [CROSS_W-1:0] crossing;
     begin
-      plane_floor = {{(BW - PLANE_BITS_W) {crossing[DW-1]}}, crossing[DW-1:FW]};
+      plane_floor = {{(BW - PLANE_BITS_W) {crossing[CROSS_W-1]}}, crossing[CROSS_W-1:FW]};
     end
   endfunction
 
@@ -323,14 +327,14 @@ module ao_setup_clip (
   // ===========================================================================
   // Stages 23 to 27: plane range
   // ===========================================================================
-  reg signed  [DW-1:0] v_first_s23;
-  reg signed  [DW-1:0] v_last_s23;
-  reg signed  [DW-1:0] w_first_s23;
-  reg signed  [DW-1:0] w_last_s23;
-  reg signed  [DW-1:0] v_min_s24;
-  reg signed  [DW-1:0] v_max_s24;
-  reg signed  [DW-1:0] w_min_s24;
-  reg signed  [DW-1:0] w_max_s24;
+  reg signed  [CROSS_W-1:0] v_first_s23;
+  reg signed  [CROSS_W-1:0] v_last_s23;
+  reg signed  [CROSS_W-1:0] w_first_s23;
+  reg signed  [CROSS_W-1:0] w_last_s23;
+  reg signed  [CROSS_W-1:0] v_min_s24;
+  reg signed  [CROSS_W-1:0] v_max_s24;
+  reg signed  [CROSS_W-1:0] w_min_s24;
+  reg signed  [CROSS_W-1:0] w_max_s24;
   reg signed  [BW-1:0] v_lo_s25;
   reg signed  [BW-1:0] v_hi_s25;
   reg signed  [BW-1:0] w_lo_s25;
