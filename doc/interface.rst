@@ -654,9 +654,10 @@ state then moves to IDLE.
 
 SWEEP ends after the last beat has been taken by the output stream. The state
 then moves to RUN if CTRL.RUN is one and no framing error occurred in the
-sweep, and to IDLE otherwise. SUBSET_NEXT advances by one, modulo
-SUBSET_COUNT, at the end of every sweep. SWEEPS and STICKY.SWEEP_DONE count
-and mark every completed sweep, and the barrier reopens in RUN.
+sweep, and to IDLE otherwise. SUBSET_NEXT advances by one at the end of
+every sweep and wraps to zero on reaching SUBSET_COUNT (0 standing for 65536)
+or after 65535. SWEEPS and STICKY.SWEEP_DONE count and mark every completed
+sweep, and the barrier reopens in RUN.
 
 7.3 Inverse sensitivity framing
 -------------------------------
