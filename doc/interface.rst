@@ -517,10 +517,10 @@ For each voxel the sweep computes
 
 and writes x_new to the image bank and the output stream and zero to the
 accumulator. A sweep that starts with ACC_DIRTY clear passes the image through
-unchanged and increments EMPTY_SUBSETS, because an update with an empty
-accumulator would set the image to zero for good. The accumulator word is
-still cleared. Software chooses UPDATE_SHIFT = ACC_FRAC + the fraction bits of
-the inverse sensitivity image.
+unchanged, because an update with an empty accumulator would set the image to
+zero for good. EMPTY_SUBSETS and STICKY.EMPTY_SUBSET are raised when such a
+sweep starts. The accumulator word is still cleared. Software chooses
+UPDATE_SHIFT = ACC_FRAC + the fraction bits of the inverse sensitivity image.
 
 6.8 Precision
 -------------
@@ -673,10 +673,11 @@ way.
 * If tlast is clear on the last beat, the sweep still ends there and uses that
   beat.
 
-Either case increments FRAME_ERRORS, sets STICKY.FRAME_ERR, clears CTRL.RUN
-and ends the sweep in IDLE, so software can realign the stream with FLUSH
-before the next run. Such a sweep still counts as completed (section 7.2). The sweep output stream is framed correctly in both
-cases.
+Either case increments FRAME_ERRORS, sets STICKY.FRAME_ERR and clears CTRL.RUN
+when the sweep ends, for an early tlast as well, and the state then moves to
+IDLE, so software can realign the stream with FLUSH before the next run. Such
+a sweep still counts as completed (section 7.2). The sweep output stream is
+framed correctly in both cases.
 
 7.4 Flush
 ---------
@@ -742,8 +743,11 @@ below.
    a command written in the cycle its    the new command stays pending and is served
    predecessor is taken                  after it
    CLEAR_ACC written while CLEAR runs    a second CLEAR follows the running one
-   RESYNC with words in the screen       the seeded flag clears, and the next good
-                                         word after the command seeds E again
+   RESYNC with words in the screen       the seeded flag clears, words taken on or
+                                         before the edge that takes the later of
+                                         the write's AW and W are judged by the
+                                         old state, and the first good word taken
+                                         on a later edge seeds E again
    ===================================== ==============================================
 
 8 Host Interfaces
@@ -794,7 +798,8 @@ SLVERR and change nothing. Every register can be read at any time.
    0x0054  ACC_FRAC           idle 0       [5:0] fraction bits of the accumulator
    0x0058  UPDATE_SHIFT       idle 0       [5:0] right shift of the update product
    0x005C  FLOOR              idle 1       [23:0] expected count floor, Q4.20, reads at least 1
-   0x0060  SENS_SCALE         idle 0       [31:0] sens sweep numerator (sens build)
+   0x0060  SENS_SCALE         idle 0       [31:0] sens sweep numerator, read and written in
+                                           both builds and used by the sens build only
    0x0070  TIME_LO            RO   0       time of the last time mark, bits 31:0
    0x0074  TIME_HI            RO   0       [15:0] time bits 47:32
    0x0100  counters           RO   0       section 8.3
@@ -809,14 +814,16 @@ both builds of release 1.1 read it as listed.
 A write-1 bit (W1) acts once and reads zero. A write-1-to-set bit (W1S) stays
 one while its command is pending or running. COUNTER_CLEAR clears every
 counter. RESYNC clears the screen's seeded flag and stale run. Tables are write
-only and read as zero, and a table write stores the whole word whatever its
-byte strobes. A write to a read-only register is answered with OKAY
-and has no effect. A write to a register whose value is limited (RING_COUNT
-above 128, CRYSTALS_PER_RING above 1024, NEAR_MIN, RESYNC_LENGTH or FLOOR of
-zero, RING_COUNT or CRYSTALS_PER_RING of zero) stores the nearest legal
-value. ``irq`` is the OR of STICKY AND
-IRQ_ENABLE, from a flop. STICKY and ``irq`` show an event at most 16 cycles after
-the state change or pulse that caused it.
+only, a table read is answered with OKAY and zero data, and a table write
+stores the whole word whatever its byte strobes. A write to a read-only
+register is answered with OKAY and has no effect. Bits outside a register's
+fields are ignored on write and read as zero. A write to a register whose
+value is limited (RING_COUNT above 128, CRYSTALS_PER_RING above 1024,
+NEAR_MIN, RESYNC_LENGTH or FLOOR of zero, RING_COUNT or CRYSTALS_PER_RING of
+zero) stores the nearest legal value, and the limit applies to the field
+value (RING_COUNT written with 0x100 stores 1). ``irq`` is the OR of STICKY
+AND IRQ_ENABLE, from a flop. STICKY and ``irq`` show an event at most 16
+cycles after the state change or pulse that caused it.
 
 8.2 Image and accumulator port
 ------------------------------
@@ -844,7 +851,8 @@ burst's ID.
 
 Counters are 32 bits, saturate at 2^32 - 1 and are cleared by reset and by
 CTRL.COUNTER_CLEAR. Counter n is at 0x0100 + 4n. A counter shows an event
-at most 16 cycles after the word that caused it was taken, or after the sweep
+at most 16 cycles after the word that caused it was taken, after the
+pass-through sweep that caused it started (EMPTY_SUBSETS), or after the sweep
 or drain step that caused it ended. EMPTY_RANGE is the exception, because the
 step range is known only at the end of the LOR setup. It shows an event at
 most RAM_LATENCY + 50 cycles after the LOR setup takes the event.
@@ -890,8 +898,12 @@ times the sum of the system matrix elements. The scale of a LOR is written
 SCALE_LATENCY = 5 cycles after a lane accepts it, and its backward pass can
 start in the next cycle. At a subset-end marker the sweep writes one output
 voxel for each accumulator voxel and clears the accumulator. It takes no
-inverse sensitivity stream, and it has no pass-through, so ACC_DIRTY and
-EMPTY_SUBSETS play no part.
+inverse sensitivity stream and has no pass-through. STATUS.ACC_DIRTY is kept
+as in the recon build but does not change the sweep. The sens sweep counts no
+EMPTY_SUBSETS or UPDATE_SATURATIONS and never sets STICKY.EMPTY_SUBSET or
+STICKY.UPDATE_SAT. Its host memory port serves the accumulator window only,
+so a beat addressed to the image window is an error beat (section 8.2) and is
+answered with SLVERR and zero data.
 
 .. code-block:: text
 

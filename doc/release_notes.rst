@@ -71,7 +71,9 @@ The figures of the data path are listed below.
    Throughput, full size at most 16 cycles an      11.076 cycles an event    make throughput      met
                          event on average (about
                          24 million events a
-                         second), 100,000 events
+                         second) in the recon
+                         build, none in the sens
+                         build, 100,000 events
                          of a uniform cylinder,
                          200 ps, 2 mm voxels
    Throughput, pnr size  as above, 10,000 events   8.385 cycles an event     make throughput-pnr  met

@@ -218,9 +218,9 @@ measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Throughput at full size, 100,000 events, sweep included | at most 16 cycles an event | 11.076 cycles an event | `make throughput` |
-| Throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.385 cycles an event | `make throughput-pnr` |
-| Throughput at full size, 20,000 events, and at the pnr size, 3,000 events | at most 16 cycles an event | 15.007 and 8.680 cycles an event | `make test` (`top_throughput_full`, `top_throughput_pnr`) |
+| Recon build throughput at full size, 100,000 events, sweep included | at most 16 cycles an event (the sens build has no target) | 11.076 cycles an event | `make throughput` |
+| Recon build throughput at the pnr size, 10,000 events | at most 16 cycles an event | 8.385 cycles an event | `make throughput-pnr` |
+| Recon build throughput at full size, 20,000 events, and at the pnr size, 3,000 events | at most 16 cycles an event | 15.007 and 8.680 cycles an event | `make test` (`top_throughput_full`, `top_throughput_pnr`) |
 | Forward projection against float64, worst event | 2^-10 (9.8e-4) relative | 2.1e-5 (`top_corners`), FLOOR by the rule of the specification | `make test` |
 | Forward projection at 100:1 contrast after one update, worst event | 2^-10 relative | 7.9e-6 over 7,695 events, 2.8% and 4.7% clamped by FLOOR | `make test` (`top_contrast`) |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.023% (`top_smoke_4lane`) | `make test` |
