@@ -141,7 +141,9 @@ Every ready output (``s_axis_event_tready``, ``s_axil_awready``,
 while the block is in reset and in the first cycle after the synchronized
 reset is released. A transfer offered in that cycle is taken in a later cycle.
 A transfer that was in progress when reset was asserted is lost, and the
-testbench or host must restart it.
+testbench or host must restart it. The partners of each port are reset with
+the block, or hold their own valid and ready on that port low from before
+``aresetn`` is asserted until the block has left reset.
 
 3.2 Stream conventions
 ----------------------

@@ -77,7 +77,9 @@ reset is asserted, and in the first cycle after it is released,
 s_axis_event_tready, s_axis_pose_tready, m_axis_event_tvalid and the
 AXI4-Lite awready, wready and arready are low, so no port takes a transfer
 while the logic behind it is in reset or in the first cycle after it. A
-transfer offered in that cycle is taken in a later cycle.
+transfer offered in that cycle is taken in a later cycle. The partners of each
+port are reset with the block, or hold their own valid and ready on that port
+low from before aresetn is asserted until the block has left reset.
 
 A reset ends every wait, empties the pipeline, the output FIFO and the pose
 queue, returns both pose banks to the identity, clears every counter and

@@ -77,7 +77,9 @@ takes a transfer while the logic behind it is in reset. A reset ends every
 window, empties every FIFO and queue, clears every counter and register to its
 reset value, sets both sequence counts to zero and returns every input, merge
 node and window to its unseeded state. Words in flight are lost, and nothing
-of them is counted.
+of them is counted. The partners of each port are reset with the block, or
+hold their own valid and ready on that port low from before aresetn is
+asserted until the block has left reset.
 
 3.2 Stream conventions
 ----------------------
