@@ -162,4 +162,6 @@ known issue and does not fail ``make test``.
                                                       ``unit_motion_intersect`` found a 29-bit a too narrow, and
                                                       a is now 30 bits wide. No proof bounds the other terms
                                                       over every legal register setting and pose.
+   19   Single-scatter simulation engine not built    The third companion block of the requirements has no
+                                                      RTL, specification, model or tests yet.
    ==== ============================================= ==========================================================
