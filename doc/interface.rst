@@ -745,6 +745,8 @@ below.
    a command written in the cycle its    the new command stays pending and is served
    predecessor is taken                  after it
    CLEAR_ACC written while CLEAR runs    a second CLEAR follows the running one
+   SUBSET_NEXT written in the cycle the  the write wins and the advance is lost
+   end of a sweep advances it
    RESYNC with words in the screen       the seeded flag clears, words taken on or
                                          before the edge that takes the later of
                                          the write's AW and W are judged by the

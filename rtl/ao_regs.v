@@ -422,7 +422,8 @@ module ao_regs #(
     end
   end
 
-  // A write is idle-only, so it never meets the advance at the end of a sweep
+  // A write taken in the cycle of the advance wins. The advance comes a cycle
+  // after the sweep ends, when a block whose RUN was cleared is already idle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_subset_next <= {SUBSET_W{1'b0}};
