@@ -327,22 +327,22 @@ module ao_setup_clip (
   // ===========================================================================
   // Stages 23 to 27: plane range
   // ===========================================================================
-  reg signed  [CROSS_W-1:0] v_first_s23;
-  reg signed  [CROSS_W-1:0] v_last_s23;
-  reg signed  [CROSS_W-1:0] w_first_s23;
-  reg signed  [CROSS_W-1:0] w_last_s23;
-  reg signed  [CROSS_W-1:0] v_min_s24;
-  reg signed  [CROSS_W-1:0] v_max_s24;
-  reg signed  [CROSS_W-1:0] w_min_s24;
-  reg signed  [CROSS_W-1:0] w_max_s24;
-  reg signed  [BW-1:0] v_lo_s25;
-  reg signed  [BW-1:0] v_hi_s25;
-  reg signed  [BW-1:0] w_lo_s25;
-  reg signed  [BW-1:0] w_hi_s25;
-  reg signed  [BW-1:0] vw_lo_s26;
-  reg signed  [BW-1:0] vw_hi_s26;
-  reg signed  [BW-1:0] fov_lo_s27;
-  reg signed  [BW-1:0] fov_hi_s27;
+  reg signed [CROSS_W-1:0] v_first_s23;
+  reg signed [CROSS_W-1:0] v_last_s23;
+  reg signed [CROSS_W-1:0] w_first_s23;
+  reg signed [CROSS_W-1:0] w_last_s23;
+  reg signed [CROSS_W-1:0] v_min_s24;
+  reg signed [CROSS_W-1:0] v_max_s24;
+  reg signed [CROSS_W-1:0] w_min_s24;
+  reg signed [CROSS_W-1:0] w_max_s24;
+  reg signed [BW-1:0] v_lo_s25;
+  reg signed [BW-1:0] v_hi_s25;
+  reg signed [BW-1:0] w_lo_s25;
+  reg signed [BW-1:0] w_hi_s25;
+  reg signed [BW-1:0] vw_lo_s26;
+  reg signed [BW-1:0] vw_hi_s26;
+  reg signed [BW-1:0] fov_lo_s27;
+  reg signed [BW-1:0] fov_hi_s27;
 
   wire signed [BW-1:0] nu_last_wide = $signed({{(BW - PW) {1'b0}}, clp_nu_last_s26});
 
