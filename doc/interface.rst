@@ -407,18 +407,26 @@ integer planes i on the u axis.
        targ = 0 ;  tstep = 0
 
 sve and swe are the estimates est of the two slopes, and sv40 and sw40 their
-corrected values s40. The clip distance r saturates at 2^12 voxels, which is
-more than the distance from any table coordinate (within 2^11 voxels) to the
-far side of an image of up to 2^11 voxels a side, so the saturation never
-removes a plane that the line crosses. The term 2^7 of pv and pw places the bilinear fraction
-of section 6.4 at the nearest 2^-24 voxel. TOF is enabled when OPTIONS.TOF_EN
-is one in the recon build, and never in the sens build. The record fields pv
-and pw (44 bits), targ (40 bits) and tstep (36 bits) are kept modulo their
-widths, which only matters for
-geometry far outside the image. TOF_WINDOW must be at least 128 / TOF_SCALE voxels, so that
-the clip covers every plane where the TOF weight is not zero. An event with an
-empty range increments EMPTY_RANGE and goes no further. It still counts as
-accepted.
+corrected values s40. The clip distance r saturates at 2^12 voxels. A table
+coordinate lies within 2^11 voxels of the origin and an image has fewer than
+256 planes a side, so a saturated crossing lies beyond the image on the same
+side as the exact one, and the saturation never changes the range. The term
+2^7 of pv and pw places the bilinear fraction of section 6.4 at the nearest
+2^-24 voxel. TOF is enabled when OPTIONS.TOF_EN is one in the recon build, and
+never in the sens build.
+
+TOF_WINDOW must be at least 128 / TOF_SCALE voxels, so that the clip covers
+every plane where the TOF weight is not zero, and at most 2^14 / TOF_SCALE
+voxels. The record fields pv and pw (44 bits), targ (40 bits) and tstep (36
+bits) are kept modulo their widths, but none of them wraps on an event whose
+range is not empty. Every plane of the range lies within two planes of both
+clips, so pv and pw stay within three voxels of the image, and the TOF
+argument stays below TOF_WINDOW x TOF_SCALE + 1,000 table units in magnitude,
+which targ holds exactly (up to 2^15 units). The upper limit of TOF_WINDOW is
+needed because a wrapped argument near a multiple of 2^16 units would give a
+plane far from the TOF center the weight of the center, or the reverse. An
+event with an empty range increments EMPTY_RANGE and goes no further. It still
+counts as accepted.
 
 6.4 Steps and weights
 ---------------------
