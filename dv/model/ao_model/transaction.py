@@ -19,6 +19,7 @@ VOXEL_MAX = 65535
 COUNTER_MAX = (1 << 32) - 1
 WEIGHT_ONE = 1 << 24
 TOF_VALUE_MASK = (1 << 25) - 1
+CLIP_LIMIT = 1 << 26
 
 COUNTERS = [
     "WORDS_RECEIVED", "EVENTS_ACCEPTED", "REJECT_CRC", "REJECT_STALE",
@@ -411,6 +412,12 @@ class Model:
         x, y, z = point
         return ((x, y, z), (y, x, z), (z, x, y))[axis]
 
+    @staticmethod
+    def clip_distance(offset, ratio):
+        """Distance along u to a bound plane, Q.14, saturated."""
+        r = fp.mulfix(offset, ratio, 0)
+        return min(max(r, -CLIP_LIMIT), CLIP_LIMIT - 1)
+
     def setup(self, ring_a, index_a, ring_b, index_b, tof, mult, add):
         a = self.endpoint(ring_a, index_a)
         b = self.endpoint(ring_b, index_b)
@@ -455,8 +462,7 @@ class Model:
             ratio = fp.mul(fp.norm(span), fp.recip(fp.norm(abs(dc))))
             crossings = []
             for bound in (-1, n):
-                r = fp.mulfix(bound * one - ca, ratio, 0)
-                r = min(max(r, -(1 << 24)), (1 << 24) - 1)
+                r = self.clip_distance(bound * one - ca, ratio)
                 if (du < 0) != (dc < 0):
                     r = -r
                 crossings.append(ua + r)

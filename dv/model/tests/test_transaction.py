@@ -6,6 +6,7 @@ import random
 import pytest
 
 from ao_model import geometry as geo
+from ao_model import numerics as fp
 from ao_model import transaction as tm
 from ao_model import words as wd
 
@@ -142,6 +143,79 @@ def test_tof_window_outside_is_empty():
     model, _ = pnr_model()
     assert model.setup(12, 0, 12, 128, 511, 1 << 20, 0) is None
     assert model.setup(12, 0, 12, 128, 0, 1 << 20, 0) is not None
+
+
+def full_model(inring, rings):
+    """Full-size model with the given in-ring (x, y) and ring z in voxels."""
+    model = tm.Model(geo.Size("full"))
+    for k, (x, y) in enumerate(inring):
+        model.write_reg(tm.INRING_TABLE + 8 * k, geo.to_coord(x) & geo.COORD_MASK)
+        model.write_reg(tm.INRING_TABLE + 8 * k + 4,
+                        geo.to_coord(y) & geo.COORD_MASK)
+    for k, z in enumerate(rings):
+        model.write_reg(tm.RING_TABLE + 4 * k, geo.to_coord(z) & geo.COORD_MASK)
+    for name, value in (("RING_COUNT", len(rings)),
+                        ("CRYSTALS_PER_RING", len(inring)), ("OPTIONS", 0),
+                        ("IMG_FRAC", 12), ("ACC_FRAC", 20), ("FLOOR", 1)):
+        assert model.write_reg(tm.REG[name], value) == tm.OKAY
+    return model
+
+
+def planes_of(model, rec):
+    nx, ny = model.size.nx, model.size.ny
+    planes = set()
+    for voxel, _ in model.corners(rec):
+        x, y, z = voxel % nx, (voxel // nx) % ny, voxel // (nx * ny)
+        planes.add((x, y, z)[rec.axis])
+    return planes
+
+
+@pytest.mark.parametrize("offset, expected", [
+    (0, 0), ((1 << 26) - 1, (1 << 26) - 1), (1 << 26, (1 << 26) - 1),
+    (1 << 30, (1 << 26) - 1), (-(1 << 26), -(1 << 26)),
+    (-(1 << 26) - 1, -(1 << 26)), (-(1 << 30), -(1 << 26))])
+def test_clip_distance_saturation_edge(offset, expected):
+    one = fp.norm(1)
+    assert tm.Model.clip_distance(offset, one) == expected
+
+
+def test_clip_distance_saturates_the_product():
+    three = fp.norm(3)
+    edge = ((1 << 26) - 1) // 3
+    assert tm.Model.clip_distance(edge, three) == 3 * edge
+    assert tm.Model.clip_distance(edge + 1, three) == (1 << 26) - 1
+    assert tm.Model.clip_distance(-edge, three) == -3 * edge
+    assert tm.Model.clip_distance(-edge - 1, three) == -(1 << 26)
+
+
+@pytest.mark.parametrize("xa", [-800.0, -900.0, -1000.0, -1100.0])
+def test_far_crystal_keeps_every_plane(xa):
+    # crystal A far outside the image on x, the line crossing all 128 planes
+    model = full_model([(xa, 60.2), (1500.0, 61.7)], [40.3, 40.9])
+    for ends in ((0, 0, 1, 1), (1, 1, 0, 0)):
+        rec = model.setup(*ends, 0, 1 << 20, 0)
+        assert rec is not None and rec.axis == 0
+        assert (rec.start, rec.steps) == (0, 128)
+        assert planes_of(model, rec) == set(range(128))
+
+
+@pytest.mark.parametrize("axis", [0, 1, 2])
+def test_widest_crossing_keeps_every_plane(axis):
+    # endpoints at the table limits, so that ua + r reaches 3 x 2^25
+    low = -2048.0
+    high = 2048.0 - 2.0 ** -14
+    if axis == 0:
+        model = full_model([(low, 10.2), (high, 11.7)], [40.3, 40.9])
+    elif axis == 1:
+        model = full_model([(10.2, low), (11.7, high)], [40.3, 40.9])
+    else:
+        model = full_model([(10.2, 40.3), (11.7, 40.9)], [low, high])
+    size = (128, 128, 96)[axis]
+    for ends in ((0, 0, 1, 1), (1, 1, 0, 0)):
+        rec = model.setup(*ends, 0, 1 << 20, 0)
+        assert rec is not None and rec.axis == axis
+        assert (rec.start, rec.steps) == (0, size)
+        assert planes_of(model, rec) == set(range(size))
 
 
 # -----------------------------------------------------------------------------
