@@ -1269,3 +1269,7 @@ BUILDERS.update(zero_cases.BUILDERS)
 from . import contrast_case  # noqa: E402
 
 BUILDERS.update(contrast_case.BUILDERS)
+
+from . import clip_cases  # noqa: E402
+
+BUILDERS.update(clip_cases.BUILDERS)
