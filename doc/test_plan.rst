@@ -59,6 +59,8 @@ ready stalls on the outputs, unless the table says otherwise.
                                   the FOV, TOF centers outside the FOV
    top_steep                      LORs on every entry of the length table for each dominant
                                   axis
+   top_clip_far                   full size, crystals up to 1,100 voxels outside the image
+   top_sens_clip_far              top_clip_far in the sens build
    top_rejects                    every reject class at 5 %, sequence gap, stale run with
                                   resync, time mark, RESYNC command
    top_rejects_robust             faulted stream against its clean copy, image bit-identical
@@ -203,6 +205,8 @@ Anchoveta-OSEM Interface Specification.
    setup, dominant axis, FOV and  6.3    top_corners, top_smoke_*,      cp_empty_range
    TOF clip                              top_window_edges,
                                          top_zero_direction,
+                                         top_clip_far,
+                                         top_sens_clip_far,
                                          model tests
    steps, bilinear and TOF        6.4    top_smoke_*, top_corners,
    weights                               top_shuffle_4lane
