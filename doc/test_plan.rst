@@ -591,6 +591,8 @@ own ``stall`` commands say otherwise.
    sorter_pair_limits             pairs at the NEAR_MIN and RING_DIFF_MAX limits, TOF bins at
                                   the range limits, equal crystals
    sorter_flush_open              FLUSH with a group open and delayed intervals pending
+   sorter_flush_ahead             five singles held by one input at FLUSH, a run split in two
+   sorter_flush_ahead_early       sorter_flush_ahead with RUN cleared early and 60 % gaps
    sorter_delay_limits            DELAY at both limits with the delayed output stalled, RUN
                                   refused outside them
    sorter_delay_limits_depth8     sorter_delay_limits at OPENER_DEPTH = 8, where DELAY reaches

@@ -449,6 +449,9 @@ The commands are listed below.
                                    of both lists, release it and wait 2 cycles
    ``deposit K VALUE``             write VALUE (48 bits) into the flops of
                                    counter K at the next falling edge
+   ``split N STEM``                run ``STEM_<K>.txt`` in place of the line,
+                                   K being the words that input N has taken of
+                                   its last feed, an error when it is missing
    ``measure_start``               start counting single words taken and
                                    cycles
    ``measure_stop MIN``            print words taken a cycle since
@@ -463,6 +466,11 @@ words, and a file for an input that the sorter does not have is an error
 unless it is empty. Expected files hold one 32-digit word a line, and a
 missing one means no words and prints a note. Each sink compares every word
 it takes with the head of its list, and a word beyond the list is an error.
+
+The specification leaves open how many words an input takes before it
+stalls, so a case that clears RUN while words are offered writes one script
+for every count it allows. Each holds the expected lists and reads of that
+split, and the case goes on after the ``split`` line once that script ends.
 
 Counters are read with ``read`` commands, the low word first and then the
 high word, as the latch rule of the counters requires. A deposit writes the

@@ -7,12 +7,14 @@ class ao_sorter_driver;
   int unsigned                gap_pct;
   ao_single_t                 queue   [$];
   longint unsigned            taken;
+  longint unsigned            feed_start;
 
   function new(virtual ao_sorter_single_if vif, int unsigned index);
     this.vif   = vif;
     this.index = index;
     gap_pct    = 20;
     taken      = 0;
+    feed_start = 0;
   endfunction
 
   function void push(logic [63:0] word, bit nogap);
@@ -20,6 +22,15 @@ class ao_sorter_driver;
     single.word  = word;
     single.nogap = nogap;
     queue.push_back(single);
+  endfunction
+
+  // Words taken of the last feed, whose first word is number feed_start
+  function void mark_feed();
+    feed_start = taken + queue.size();
+  endfunction
+
+  function longint unsigned taken_of_feed();
+    return taken < feed_start ? 0 : taken - feed_start;
   endfunction
 
   function bit busy();

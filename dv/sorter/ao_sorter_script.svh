@@ -398,6 +398,7 @@ class ao_sorter_script;
           syntax($sformatf("%s holds words for input %0d of a %0d-input sorter", name, n, inputs));
         continue;
       end
+      if (values.size() != 0) drivers[n].mark_feed();
       foreach (values[k]) drivers[n].push(values[k][63:0], nogap);
     end
   endtask
@@ -522,6 +523,40 @@ class ao_sorter_script;
              "throughput %0.4f words a cycle below %s", rate, tokens[1]));
   endtask
 
+  // The words an input takes before it stalls are the design's choice, so a
+  // case can carry one script for every count. The count of the input's last
+  // feed taken so far picks the script, which runs in place of this line.
+  task automatic cmd_split();
+    longint unsigned index;
+    longint unsigned taken;
+    string           name;
+    int              fd;
+
+    if (!arity(2, 2) || !arg_dec(1, index)) return;
+    if (index >= 64'(inputs)) begin
+      syntax($sformatf("input %0d of a %0d-input sorter", index, inputs));
+      return;
+    end
+    if (drivers[index].taken < drivers[index].feed_start) begin
+      sb.fail($sformatf("input %0d has not taken its earlier feeds", index));
+      broken = 1'b1;
+      return;
+    end
+    taken = drivers[index].taken_of_feed();
+    name  = $sformatf("%s_%0d.txt", tokens[2], taken);
+    fd    = $fopen(path_of(name), "r");
+    if (fd == 0) begin
+      sb.fail($sformatf("input %0d took %0d words of its feed, and the case has no script %s",
+                        index, taken, name));
+      broken = 1'b1;
+      return;
+    end
+    $fclose(fd);
+    sb.note($sformatf("input %0d took %0d words of its feed, going on in %s", index, taken,
+                      name));
+    run_file(name);
+  endtask
+
   task automatic cmd_end();
     if (!arity(0, 0)) return;
     sb.check(!prompt.pending() && !delayed.pending(), $sformatf(
@@ -549,6 +584,7 @@ class ao_sorter_script;
       "deposit":       cmd_deposit();
       "measure_start": cmd_measure_start();
       "measure_stop":  cmd_measure_stop();
+      "split":         cmd_split();
       "end":           cmd_end();
       default:         syntax($sformatf("unknown command '%s'", tokens[0]));
     endcase
@@ -558,18 +594,30 @@ class ao_sorter_script;
   // Script
   // ---------------------------------------------------------------------------
   task automatic run(string path);
-    int fd;
     int slash;
 
     slash = -1;
     for (int i = 0; i < path.len(); i++) if (path.getc(i) == 8'h2f) slash = i;
     dir = slash < 0 ? "." : (slash == 0 ? "" : path.substr(0, slash - 1));
-    file = slash < 0 ? path : path.substr(slash + 1, path.len() - 1);
-    sb.where = file;
+    run_file(slash < 0 ? path : path.substr(slash + 1, path.len() - 1));
+    if (!ended && !broken) sb.fail("script ends without 'end'");
+  endtask
 
-    fd = $fopen(path, "r");
+  // A split runs another file of the case folder in place of its line
+  task automatic run_file(string name);
+    int          fd;
+    string       outer_file;
+    int unsigned outer_line;
+
+    outer_file = file;
+    outer_line = line_no;
+    file       = name;
+    line_no    = 0;
+    sb.where   = file;
+
+    fd         = $fopen(path_of(name), "r");
     if (fd == 0) begin
-      sb.fail($sformatf("cannot open script %s", path));
+      sb.fail($sformatf("cannot open script %s", path_of(name)));
       broken = 1'b1;
       return;
     end
@@ -587,6 +635,7 @@ class ao_sorter_script;
       execute();
     end
     $fclose(fd);
-    if (!ended && !broken) sb.fail("script ends without 'end'");
+    file    = outer_file;
+    line_no = outer_line;
   endtask
 endclass

@@ -109,6 +109,27 @@ def test_flush_closes_both_windows_and_unseeds():
     assert model.sticky & fd.STICKY_FLUSH_DONE
 
 
+def test_flush_emits_what_one_input_holds_with_the_others_silent():
+    for count, timeout in ((4, 0), (5, 0), (6, 65536)):
+        model = Sorter()
+        for name, value in dict(E_LOW=0, E_HIGH=1023, TIMEOUT=timeout).items():
+            assert model.write(fd.REG[name], value) == fd.OKAY
+        assert model.write(fd.REG["CTRL"], fd.CTRL_RUN) == fd.OKAY
+        model.feed([[single(0, 1, 500, 1000 + 10 * k) for k in range(count)],
+                    [], [], []])
+        assert reached(model) == 0
+        finish(model)
+        assert reached(model) == count
+        assert model.counters[fd.GC["PROMPT_GROUPS"]] == 1
+        assert model.counters[fd.GC["PROMPT_OVERFLOWS"]] == int(count > 4)
+        assert model.counters[fd.GC["DELAYED_GROUPS"]] == 1
+        assert model.counters[fd.GC["DELAYED_LONE"]] == 1
+        assert not model.prompt_out and not model.delayed_out
+        assert model.status() == fd.STATUS_EMPTY
+        assert model.read(fd.REG["CTRL"]) == (fd.OKAY, 0)
+        assert model.sticky == fd.STICKY_FLUSH_DONE
+
+
 # -----------------------------------------------------------------------------
 # Time marks and wrap
 # -----------------------------------------------------------------------------

@@ -282,6 +282,7 @@ BUILDERS = {
     "reset": dr.build_reset,
     "resync": dr.build_resync,
     "mark_reseed": dr.build_mark_reseed,
+    "flush_ahead": dr.build_flush_ahead,
 }
 DIRECTED = {"equal_times", "window_edges", "dead_input", "wrap", "multiples",
             "pair_limits", "flush_open", "delay_limits", "stall_burst",

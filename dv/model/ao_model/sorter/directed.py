@@ -930,3 +930,137 @@ def build_mark_reseed(session, desc):
         session.read("STATUS")
     session.flush()
     return session
+
+
+# -----------------------------------------------------------------------------
+# FLUSH with one input holding more than it can pass on
+# -----------------------------------------------------------------------------
+AHEAD_WAIT = 100
+AHEAD_SETTLE = 16
+AHEAD_DRAIN_TIMEOUT = 1000
+AHEAD_RUN_WORDS = 64
+AHEAD_RUN_CYCLES = 400
+
+
+def flush_checked(session):
+    """FLUSH, every expected word, FLUSH_DONE and the registers after it."""
+    session.write("CTRL", fd.CTRL_FLUSH, expect=fd.OKAY)
+    session.expect_done()
+    session.poll("STICKY", fd.STICKY_FLUSH_DONE, fd.STICKY_FLUSH_DONE)
+    session.model.flush_done()
+    session.read("CTRL")
+    session.read("STATUS")
+    session.read("STICKY")
+    session.write("STICKY", fd.STICKY_FLUSH_DONE)
+
+
+def epoch_checks(session):
+    from .cases import check_balance
+    check_balance(session)
+    for n in range(session.inputs):
+        expect_input_counter(session, n, "LATE", 0)
+    expect_input_counter(session, 0, "TIMEOUTS", 0)
+    session.read("STICKY")
+    session.counters()
+
+
+def ahead_run(rng, start):
+    """Singles of one input in groups of one to six or so, some of them in
+    the delayed intervals of earlier openers, with a few time words and
+    energy rejects."""
+    words = []
+    t = start
+    while len(words) < AHEAD_RUN_WORDS - 1:
+        if len(words) % 13 == 12:
+            words.append(fd.time_word(t))
+        else:
+            words.append(fd.single_word(int(rng.integers(0, 128)),
+                                        int(rng.integers(0, 1024)),
+                                        int(rng.integers(330, 670)), t))
+        if rng.uniform() < 0.6:
+            t += int(rng.integers(5, 60))
+        else:
+            t += int(rng.integers(150, 1200))
+
+    # A last single in the energy window keeps its group open until END, so
+    # the block is not empty whenever the last word is taken.
+    words.append(fd.single_word(5, 500, 500, t))
+    return words
+
+
+def build_flush_ahead(session, desc):
+    from .cases import identity
+    identity(session)
+    rng = session.rng
+
+    # Five singles, FLUSH
+    session.comment("five singles on input 0 and FLUSH, inputs 1 to %d silent"
+                    % (session.inputs - 1))
+    session.configure(dict(E_LOW=0, E_HIGH=1023, TIMEOUT=0, NEAR_MIN=1))
+    five = [fd.single_word(3, 40, 500, 1000 + 10 * k) for k in range(5)]
+    session.run()
+    session.offer([five])
+    session.wait_cycles(desc.get("five_cycles", AHEAD_WAIT))
+    session.stop()
+    session.wait_cycles(AHEAD_SETTLE)
+
+    # Equal crystals fail NEAR_MIN, so that no split of the five writes an
+    # event word and every split leaves the sequence counts alike.
+    def five_split(shadow, taken):
+        shadow.comment("FLUSH of the %d singles taken" % taken)
+        shadow.expect()
+        shadow.take([five[:taken]])
+        flush_checked(shadow)
+        if taken == len(five):
+            expect_counter(shadow, "PROMPT_GROUPS", 1)
+            expect_counter(shadow, "PROMPT_OVERFLOWS", 1)
+        else:
+            shadow.comment("the rest after the silent inputs time out")
+            shadow.write("TIMEOUT", AHEAD_DRAIN_TIMEOUT, expect=fd.OKAY)
+            shadow.expect()
+            shadow.run()
+            shadow.take([five[taken:]])
+            shadow.idle()
+            shadow.wait_fed()
+            shadow.stop()
+            flush_checked(shadow)
+            shadow.write("TIMEOUT", 0, expect=fd.OKAY)
+            shadow.write("STICKY", fd.STICKY_TIMEOUT)
+        epoch_checks(shadow)
+        shadow.write("CTRL", fd.CTRL_COUNTER_CLEAR, expect=fd.OKAY)
+
+    session.split(0, range(0, len(five) + 1), five_split)
+
+    # A run longer than input 0 holds
+    session.comment("a run longer than input 0 holds, RUN cleared with words offered")
+    session.configure(dict(WINDOW=100, DELAY=1000, E_LOW=350, E_HIGH=650,
+                           NEAR_MIN=0, POLICY=fd.POLICY_ALL, MARK_SHIFT=11,
+                           TIMEOUT=65536))
+    words = ahead_run(rng, 20000)
+    session.run()
+    session.offer([words])
+    session.wait_cycles(desc.get("run_cycles", AHEAD_RUN_CYCLES))
+    session.stop()
+    session.wait_cycles(AHEAD_SETTLE)
+
+    # The words left are taken once RUN is set again, and the silent inputs
+    # time out in that epoch only, because the timers hold while RUN is zero.
+    def run_split(shadow, taken):
+        shadow.comment("FLUSH of the %d words taken" % taken)
+        shadow.expect()
+        shadow.take([words[:taken]])
+        flush_checked(shadow)
+        shadow.comment("the %d words left as the next epoch" % (len(words) - taken))
+        shadow.expect()
+        shadow.run()
+        shadow.take([words[taken:]])
+        shadow.idle()
+        shadow.wait_fed()
+        shadow.read("STATUS")
+        shadow.stop()
+        flush_checked(shadow)
+        epoch_checks(shadow)
+
+    session.split(0, range(1, len(words)), run_split, join=False)
+    session.finish()
+    return session

@@ -27,6 +27,8 @@ class Session(RegisterScript):
                          % (desc["name"], self.inputs, self.model.mult_max,
                             self.model.opener_depth))
         self.feeds = 0
+        self.splits = 0
+        self.label = ""
         self.expects = []
         self.expect_start = None
         self.fed_words = [0] * self.inputs
@@ -74,8 +76,9 @@ class Session(RegisterScript):
         self.close_expect()
         self.expect_start = (len(self.model.prompt_out),
                              len(self.model.delayed_out), len(self.expects))
-        self.emit("expect", len(self.expects))
-        self.expects.append(None)
+        name = "%s%d" % (self.label, len(self.expects))
+        self.emit("expect", name)
+        self.expects.append([name, None])
 
     def close_expect(self, extra=None):
         if self.expect_start is None:
@@ -86,23 +89,33 @@ class Session(RegisterScript):
         if extra is not None:
             prompt = prompt + extra[0]
             delayed = delayed + extra[1]
-        self.expects[seg] = (prompt, delayed)
+        self.expects[seg][1] = (prompt, delayed)
         self.expect_start = None
 
-    def feed(self, streams, nogap=False):
+    def offer(self, streams, nogap=False):
+        """Words queued on the inputs; the model takes them with take()."""
         streams = [list(s) for s in streams] + \
             [[] for _ in range(self.inputs - len(streams))]
-        seg = self.feeds
+        seg = "%s%d" % (self.label, self.feeds)
         self.feeds += 1
         for n, words in enumerate(streams):
             if words:
-                self.write_hex("in%d_%d.hex" % (n, seg), words, 16)
-            self.fed_words[n] += len(words)
-        self.model.feed(streams)
+                self.write_hex("in%d_%s.hex" % (n, seg), words, 16)
         self.emit("feed", seg, "nogap" if nogap else "")
         self.lines[-1] = self.lines[-1].rstrip()
         self.summary["feeds"] += 1
         self.summary["words_fed"] += sum(len(s) for s in streams)
+        return streams
+
+    def take(self, streams):
+        streams = [list(s) for s in streams] + \
+            [[] for _ in range(self.inputs - len(streams))]
+        for n, words in enumerate(streams):
+            self.fed_words[n] += len(words)
+        self.model.feed(streams)
+
+    def feed(self, streams, nogap=False):
+        self.take(self.offer(streams, nogap))
 
     def wait_fed(self):
         self.emit("wait_fed")
@@ -161,15 +174,70 @@ class Session(RegisterScript):
         self.emit("reset", int(cycles))
 
     # -------------------------------------------------------------------------
+    # Splits
+    # -------------------------------------------------------------------------
+    def split(self, n, counts, body, join=True):
+        """Input n holds the words of its last feed, of which the design takes
+        a number before RUN is cleared that the specification leaves open. The
+        testbench counts them and runs, in place of the split line, the script
+        that body(session, taken) writes for that count. Counts outside the
+        list fail. With join, every script must leave one state, and the case
+        goes on from it; otherwise only the end follows."""
+        if self.expect_start is not None:
+            raise CaseError("a split inside an open expected list")
+        stem = "%ssplit%d" % (self.label, self.splits)
+        self.splits += 1
+        self.emit("split", n, stem)
+        joined = None
+        for taken in counts:
+            shadow = copy.deepcopy(self)
+            shadow.lines = ["# %s: input %d took %d words of its feed" % (stem, n, taken)]
+            shadow.label = "%s_%d_" % (stem, taken)
+            shadow.expects = []
+            shadow.feeds = 0
+            shadow.splits = 0
+            body(shadow, taken)
+            shadow.close_expect()
+            shadow.write_lists()
+            with open(self.path("%s_%d.txt" % (stem, taken)), "w") as handle:
+                handle.write("\n".join(shadow.lines) + "\n")
+            if join:
+                if joined is None:
+                    joined = shadow
+                elif shadow.state() != joined.state():
+                    raise CaseError("%s: the script for %d words leaves another state"
+                                    % (stem, taken))
+        self.summary.setdefault("splits", {})[stem] = [min(counts), max(counts)]
+        if join:
+            self.model = joined.model
+            self.fed_words = joined.fed_words
+            self.deposited = joined.deposited
+        else:
+            self.lines.append("# only the end follows")
+
+    def state(self):
+        """What a later script line can see of the model."""
+        model = self.model
+        return (list(model.counters), model.latch, list(model.seq), model.sticky,
+                model.irq_enable, sorted(model.reg.items()), model.run,
+                model.flush_pending, model.empty(), model.status(),
+                model.mark_seeded, model.mark_shift, model.mark_index,
+                [(p.seeded, p.time, p.run, p.quiet) for p in model.ports],
+                list(self.fed_words), self.deposited)
+
+    # -------------------------------------------------------------------------
     # End
     # -------------------------------------------------------------------------
+    def write_lists(self):
+        for name, lists in self.expects:
+            prompt, delayed = lists
+            for stem, words in (("prompt", prompt), ("delayed", delayed)):
+                self.write_hex("%s_%s.hex" % (stem, name), words, 32)
+
     def finish(self):
         self.close_expect()
         self.emit("end")
-        for seg, lists in enumerate(self.expects):
-            prompt, delayed = lists
-            for stem, words in (("prompt", prompt), ("delayed", delayed)):
-                self.write_hex("%s_%d.hex" % (stem, seg), words, 32)
+        self.write_lists()
         model = self.model
         self.summary["prompt_words"] = len(model.prompt_out)
         self.summary["delayed_words"] = len(model.delayed_out)
