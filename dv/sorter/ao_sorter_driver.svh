@@ -5,7 +5,7 @@ class ao_sorter_driver;
   virtual ao_sorter_single_if vif;
   int unsigned                index;
   int unsigned                gap_pct;
-  ao_single_t                 queue   [$];
+  ao_single_t                 queue      [$];
   longint unsigned            taken;
   longint unsigned            feed_start;
 

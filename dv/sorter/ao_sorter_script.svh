@@ -546,14 +546,15 @@ class ao_sorter_script;
     name  = $sformatf("%s_%0d.txt", tokens[2], taken);
     fd    = $fopen(path_of(name), "r");
     if (fd == 0) begin
-      sb.fail($sformatf("input %0d took %0d words of its feed, and the case has no script %s",
-                        index, taken, name));
+      sb.fail(
+          $sformatf(
+          "input %0d took %0d words of its feed, and the case has no script %s", index, taken, name
+          ));
       broken = 1'b1;
       return;
     end
     $fclose(fd);
-    sb.note($sformatf("input %0d took %0d words of its feed, going on in %s", index, taken,
-                      name));
+    sb.note($sformatf("input %0d took %0d words of its feed, going on in %s", index, taken, name));
     run_file(name);
   endtask
 
