@@ -11,7 +11,8 @@ Design Review Record
 
 The plan was reviewed before design by reviewers who worked concrete cases
 through it, and a second review of the plan and the requirements added cases
-R1 to R5. Each finding below gives the failing case, its severity, the fix in
+R1 to R5. Cases 15 and 16 are faults of the plan that were found after
+release and fixed in the specification and the RTL. Each finding below gives the failing case, its severity, the fix in
 the design and the test or run that covers it. A test name refers to a line
 of ``dv/tests/suite.txt`` unless another make target is named.
 
@@ -67,6 +68,16 @@ of ``dv/tests/suite.txt`` unless another make target is named.
                                                                the pass-through.
    R5    CLEAR_ACC and RUN pending together have no   medium   CLEAR_ACC always goes first and RUN waits for  top_control_modes (one write
          stated order.                                         CLEAR to end.                                  with both bits)
+   15    At the full size, a LOR from a crystal at x  high     The clip distance saturates at 2^12 voxels,    top_clip_far,
+         = -900 voxels to one at x = 1,500 gets                beyond the far side of the image from any      top_sens_clip_far, model-test
+         increments on planes 0 to 124 only, and from          table coordinate, and the crossings are two    clip tests
+         -1,100 it is counted as EMPTY_RANGE, because          bits wider than a coordinate.
+         the clip distance saturated at 1,024 voxels.
+   16    A midpoint far outside the image with        medium   TOF_WINDOW is limited to 2^14 / TOF_SCALE      Interface Specification,
+         TOF_WINDOW x TOF_SCALE near 2^24 wraps the            voxels, 128 times the 3-sigma setting, so the  section 6.3 (limit stated, no
+         40-bit TOF argument, so a stepped plane far           argument never wraps on a nonempty range.      test)
+         from the TOF center gets the center's
+         weight.
    ===== ============================================ ======== ============================================== ===============================
 
 2 Coincidence Sorter
@@ -75,7 +86,7 @@ of ``dv/tests/suite.txt`` unless another make target is named.
 The sorter plan was reviewed by one reviewer who read the requirements and
 the plan only. Each finding was checked against the plan and fixed there
 before design. The table gives each finding with the test or proof that now
-covers it. A proof is named as ``make formal`` with its task.
+covers it. S6 is a fault of the plan that was found after release. A proof is named as ``make formal`` with its task.
 
 .. table:: Sorter review findings
 
@@ -107,6 +118,12 @@ covers it. A proof is named as ``make formal`` with its task.
          counter saturates within a minute, and a              a low-word read. COUNTER_CLEAR only while RUN  deposit near saturation),
          COUNTER_CLEAR in mid-run breaks the counter           is zero and the block is empty.                sorter_registers (clear while
          balance.                                                                                             busy refused)
+   S6    Input 0 takes five singles while inputs 1 to high     Under FLUSH each input that holds nothing is   sorter_flush_ahead,
+         3 stay silent, then RUN is cleared and FLUSH          taken as quiet on its own, and END waits for   sorter_flush_ahead_early, make
+         written. Input 0 never empties because the            every input and the tree.                      formal (sorter_merge)
+         nodes wait on the silent inputs, which were
+         taken as quiet only once every input was
+         idle, so FLUSH never ends.
    ===== ============================================ ======== ============================================== ===============================
 
 3 Motion Corrector
