@@ -164,4 +164,18 @@ known issue and does not fail ``make test``.
                                                       over every legal register setting and pose.
    19   Single-scatter simulation engine not built    The third companion block of the requirements has no
                                                       RTL, specification, model or tests yet.
+   20   TOF_WINDOW upper limit is not enforced        The Interface Specification, section 6.3, limits
+                                                      TOF_WINDOW to 2^14 / TOF_SCALE voxels, so that the 40-bit
+                                                      TOF argument of the record never wraps on a nonempty
+                                                      range. The register takes any value of its field, and a
+                                                      host that programs a larger window gets wrong TOF weights
+                                                      on far lines without a count. A 42-bit argument would
+                                                      remove the limit, but it widens the record that the lane
+                                                      FIFOs carry.
+   21   Two same-cycle meets have no directed case    A SUBSET_NEXT write in the cycle of the end-of-sweep
+                                                      advance (the write wins) and a RESYNC write with a word in
+                                                      the last screen stage (the word is judged by the old
+                                                      state) are stated in the Interface Specification, section
+                                                      7.6, from the RTL, and no case lands a request on that
+                                                      exact cycle.
    ==== ============================================= ==========================================================
