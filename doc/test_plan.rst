@@ -61,6 +61,7 @@ ready stalls on the outputs, unless the table says otherwise.
                                   axis
    top_clip_far                   full size, crystals up to 1,100 voxels outside the image
    top_sens_clip_far              top_clip_far in the sens build
+   top_tof_window_limit           full size, TOF_WINDOW x TOF_SCALE = 2^14, far midpoints
    top_rejects                    every reject class at 5 %, sequence gap, stale run with
                                   resync, time mark, RESYNC command
    top_rejects_robust             faulted stream against its clean copy, image bit-identical

@@ -6,9 +6,15 @@ import types
 from . import case as cs
 from . import events as ev
 from . import geometry as geo
+from . import long_random as lr
 from . import transaction as tm
 from . import words as wd
 from .projector import Projector
+
+# TOF_WINDOW x TOF_SCALE at most 2^14 table units, in register units
+WINDOW_LIMIT = 1 << 46
+# Largest TOF argument a 40-bit targ holds, 2^15 table units in Q.24
+ARGUMENT_REACH = 1 << 39
 
 
 # -----------------------------------------------------------------------------
@@ -86,13 +92,19 @@ def check_planes(session, words):
 
 
 # -----------------------------------------------------------------------------
-# Far crystals: both orientations of each line, one subset without a sweep
+# Line sets: tables, registers and both orientations of every line
 # -----------------------------------------------------------------------------
-def build_clip_far(session, desc):
+def start_lines(session, desc, settings):
+    """Reset, registers, tables, a uniform image and a cleared accumulator.
+
+    settings override the common registers, and the case's own registers
+    override both. Returns the (ring, index) ends of every line.
+    """
     scanner, ends = line_tables(desc["lines"])
     regs = cs.make_registers(desc, scanner)
     regs.update(RING_COUNT=scanner.rings, CRYSTALS_PER_RING=scanner.crystals,
-                NEAR_MIN=1, OPTIONS=0, IMG_FRAC=12, ACC_FRAC=20, FLOOR=1)
+                NEAR_MIN=1)
+    regs.update(settings)
     regs.update(desc.get("registers", {}))
     session.reset()
     session.identity()
@@ -101,13 +113,34 @@ def build_clip_far(session, desc):
     if not session.sens:
         session.load_image(cs.uniform_image(session))
     session.clear_acc()
+    return ends
 
+
+def line_words(ends, tofs=(0,)):
+    """Event words of every line in both orientations and every TOF bin."""
     words = []
     for ring_a, index_a, ring_b, index_b in ends:
         for pair in ((ring_a, index_a, ring_b, index_b),
                      (ring_b, index_b, ring_a, index_a)):
-            words.append(wd.event_word(*pair, 0, 1 << 20, 0))
-    words = ev.Stream(0).numbered(words)
+            for tof in tofs:
+                words.append(wd.event_word(*pair, tof, 1 << 20, 0))
+    return words
+
+
+def range_summary(session):
+    records = [info["record"] for _, info in session.accepted_log
+               if info is not None]
+    return ["%s %d %d" % ("xyz"[rec.axis], rec.start, rec.steps)
+            for rec in records]
+
+
+# -----------------------------------------------------------------------------
+# Far crystals: both orientations of each line, one subset without a sweep
+# -----------------------------------------------------------------------------
+def build_clip_far(session, desc):
+    ends = start_lines(session, desc, dict(OPTIONS=0, IMG_FRAC=12,
+                                           ACC_FRAC=20, FLOOR=1))
+    words = ev.Stream(0).numbered(line_words(ends))
 
     session.comment("both orientations of every line")
     session.run()
@@ -118,12 +151,85 @@ def build_clip_far(session, desc):
     if model.counters[tm.CNT["EMPTY_RANGE"]]:
         raise cs.CaseError("a far line was counted as an empty range")
     session.summary["lines"] = len(ends)
-    records = [info["record"] for _, info in session.accepted_log]
-    session.summary["ranges"] = ["%s %d %d" % ("xyz"[rec.axis], rec.start,
-                                                rec.steps) for rec in records]
+    session.summary["ranges"] = range_summary(session)
+    cs.finish(session)
+
+
+# -----------------------------------------------------------------------------
+# TOF window at its limit: far midpoints, arguments up to the window edge
+# -----------------------------------------------------------------------------
+def limit_window(scale):
+    """TOF_WINDOW whose product with scale is exactly the limit."""
+    window = WINDOW_LIMIT // scale if scale else 0
+    if window * scale != WINDOW_LIMIT or window > 0xFFFFFF:
+        raise cs.CaseError("TOF_SCALE %x has no TOF_WINDOW exactly at the "
+                           "limit" % scale)
+    return window
+
+
+def limit_settings(desc):
+    """Registers of the limit case ahead of FLOOR, which needs the image."""
+    scale = desc["registers"]["TOF_SCALE"]
+    return dict(OPTIONS=1, TOF_LIMIT=511, TOF_WINDOW=limit_window(scale),
+                IMG_FRAC=12, ACC_FRAC=20)
+
+
+def tof_arguments(rec):
+    """Exact TOF argument of every plane of a record, Q.24."""
+    return [rec.targ + n * rec.tstep for n in range(rec.steps)]
+
+
+def check_arguments(session, window_units):
+    """Arguments stay within reach of targ and pass the window edge."""
+    model = session.model
+    widest = 0
+    weighted_far = 0
+    for word, info in session.accepted_log:
+        if info is None:
+            continue
+        arguments = tof_arguments(info["record"])
+        largest = max(abs(a) for a in arguments)
+        if largest >= ARGUMENT_REACH:
+            raise cs.CaseError("line %x: TOF argument %.1f units past the "
+                               "reach of targ" % (word, largest / 2.0 ** 24))
+        widest = max(widest, largest)
+        if abs(arguments[0]) > window_units and \
+                any(model.tof_weight(a) for a in arguments):
+            weighted_far += 1
+    if widest <= window_units:
+        raise cs.CaseError("no TOF argument passes the window edge")
+    if not weighted_far:
+        raise cs.CaseError("no event steps from the window edge to a "
+                           "weighted plane")
+    return widest, weighted_far
+
+
+def build_tof_window_limit(session, desc):
+    ends = start_lines(session, desc, limit_settings(desc))
+    model = session.model
+    tofs = desc.get("tofs", [0, 511, -511])
+    words = line_words(ends, tofs)
+    session.wr(tm.REG["FLOOR"], lr.floor_for(model, words))
+    words = ev.Stream(0).numbered(words)
+
+    session.comment("every line in both orientations at TOF bins %s"
+                    % " ".join(str(t) for t in tofs))
+    session.run()
+    session.stream(words)
+    session.stop()
+    window_units = model.reg["TOF_WINDOW"] * model.reg["TOF_SCALE"] >> 8
+    widest, weighted_far = check_arguments(session, window_units)
+    session.summary.update(
+        lines=len(ends), ranges=range_summary(session),
+        tof_window=model.reg["TOF_WINDOW"], tof_scale=model.reg["TOF_SCALE"],
+        tof_bin=model.reg["TOF_BIN"], floor=model.reg["FLOOR"],
+        widest_argument=widest / 2.0 ** 24, weighted_far=weighted_far,
+        empty_range=model.counters[tm.CNT["EMPTY_RANGE"]],
+        ratio_clamps=model.counters[tm.CNT["RATIO_CLAMPS"]])
     cs.finish(session)
 
 
 BUILDERS = {
     "clip_far": build_clip_far,
+    "tof_window_limit": build_tof_window_limit,
 }
