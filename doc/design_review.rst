@@ -73,9 +73,9 @@ of ``dv/tests/suite.txt`` unless another make target is named.
          increments on planes 0 to 124 only, and from          table coordinate, and the crossings are two    clip tests
          -1,100 it is counted as EMPTY_RANGE, because          bits wider than a coordinate.
          the clip distance saturated at 1,024 voxels.
-   16    A midpoint far outside the image with        medium   TOF_WINDOW is limited to 2^14 / TOF_SCALE      Interface Specification,
-         TOF_WINDOW x TOF_SCALE near 2^24 wraps the            voxels, 128 times the 3-sigma setting, so the  section 6.3 (limit stated, no
-         40-bit TOF argument, so a stepped plane far           argument never wraps on a nonempty range.      test)
+   16    A midpoint far outside the image with        medium   TOF_WINDOW is limited to 2^14 / TOF_SCALE      top_tof_window_limit,
+         TOF_WINDOW x TOF_SCALE near 2^24 wraps the            voxels, 128 times the 3-sigma setting, so the  model-test TOF limit tests
+         40-bit TOF argument, so a stepped plane far           argument never wraps on a nonempty range.
          from the TOF center gets the center's
          weight.
    ===== ============================================ ======== ============================================== ===============================
