@@ -1,5 +1,5 @@
 # =============================================================================
-# control_cases.py : control modes, accumulator dirty flag and resets
+# control_cases.py : control modes, dirty flag, resets, subset index
 # =============================================================================
 import copy
 
@@ -469,8 +469,63 @@ def build_resets(session, desc):
     cs.finish(session)
 
 
+# -----------------------------------------------------------------------------
+# Subset index: SUBSET_NEXT above SUBSET_COUNT climbs, then wraps after 65535
+# -----------------------------------------------------------------------------
+def index_sweep(session, stream, words, index, frame, following):
+    """A subset whose marker carries index, and SUBSET_NEXT after it."""
+    model = session.model
+    errors = model.counters[tm.CNT["SUBSET_ERRORS"]]
+    session.invsens(frame)
+    session.stream(stream.numbered(words + [cs.marker(session, index)]))
+    session.wait_out()
+    session.emit("wait_state", STATE["RUN"])
+    if model.counters[tm.CNT["SUBSET_ERRORS"]] != errors or \
+            model.reg["SUBSET_NEXT"] != following:
+        raise cs.CaseError("index %d is followed by %d, not %d"
+                           % (index, model.reg["SUBSET_NEXT"], following))
+    session.rd(tm.REG["SUBSET_NEXT"])
+    session.rd(tm.STATUS)
+    session.counters()
+
+
+def build_subset_index(session, desc):
+    generator, phantom, image = cs.prepare(session, desc)
+    model = session.model
+    frame = wd.frame_beats(cs.subset_invsens(session, generator, phantom,
+                                             image))
+    count = desc["events"]
+    stream = ev.Stream(0)
+    first = model.reg["SUBSET_NEXT"]
+    if first < model.reg["SUBSET_COUNT"]:
+        raise cs.CaseError("SUBSET_NEXT starts below SUBSET_COUNT")
+
+    session.comment("marker index above SUBSET_COUNT")
+    session.rd(tm.REG["SUBSET_NEXT"])
+    session.run()
+    index_sweep(session, stream, generator.events(phantom, count), first,
+                frame, first + 1)
+
+    session.comment("the following index in order")
+    index_sweep(session, stream, generator.events(phantom, count), first + 1,
+                frame, first + 2)
+    session.stop()
+    session.check_image()
+
+    session.comment("wrap after 65535 and on reaching SUBSET_COUNT")
+    for index in (65535, model.reg["SUBSET_COUNT"] - 1):
+        session.wr(tm.REG["SUBSET_NEXT"], index)
+        session.run()
+        index_sweep(session, stream, generator.events(phantom, count), index,
+                    frame, 0)
+        session.stop()
+    session.sticky()
+    cs.finish(session)
+
+
 BUILDERS = {
     "control_modes": build_control_modes,
     "dirty_flag": build_dirty_flag,
     "resets": build_resets,
+    "subset_index": build_subset_index,
 }

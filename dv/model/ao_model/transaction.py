@@ -663,13 +663,19 @@ class Model:
         self.outputs.append(wd.frame_beats(image))
         self.count("SWEEPS")
         self.set_sticky("SWEEP_DONE")
-        count = self.reg["SUBSET_COUNT"] or 65536
-        self.reg["SUBSET_NEXT"] = (self.reg["SUBSET_NEXT"] + 1) % count
+        self.reg["SUBSET_NEXT"] = self.next_subset(self.reg["SUBSET_NEXT"])
         if frame_error:
             self.count("FRAME_ERRORS")
             self.set_sticky("FRAME_ERR")
             self.ctrl_run = 0
         self.state = RUN if self.ctrl_run else IDLE
+
+    def next_subset(self, index):
+        """Index after a sweep. An index at or above SUBSET_COUNT climbs on
+        and wraps only after 65535."""
+        count = self.reg["SUBSET_COUNT"] or 65536
+        index += 1
+        return 0 if index in (count, 65536) else index
 
     def update_voxel(self, x, acc, inv):
         if inv == 0:

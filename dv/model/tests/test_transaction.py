@@ -320,3 +320,38 @@ def test_wrong_index_sets_clear_done():
     assert model.sticky == (1 << 4) | (1 << 5)
     assert model.reg["SUBSET_NEXT"] == 0 and model.state == tm.IDLE
     assert model.acc == [0] * model.size.nvox
+
+
+def sweep_marker(model, index, seq):
+    model.invsens_queue = wd.frame_beats([1] * model.size.nvox)
+    return model.take(wd.with_seq(wd.subset_marker(index), seq))
+
+
+def test_subset_next_climbs_above_count():
+    model, _ = pnr_model()
+    model.write_reg(tm.REG["SUBSET_COUNT"], 3)
+    model.write_reg(tm.REG["SUBSET_NEXT"], 7)
+    start(model)
+    assert sweep_marker(model, 7, 0) == "subset"
+    assert model.read_reg(tm.REG["SUBSET_NEXT"]) == (tm.OKAY, 8)
+    assert sweep_marker(model, 8, 1) == "subset"
+    assert model.reg["SUBSET_NEXT"] == 9
+    assert model.counters[tm.CNT["SWEEPS"]] == 2
+    assert model.counters[tm.CNT["SUBSET_ERRORS"]] == 0
+    # an index below SUBSET_COUNT is now a wrong index
+    assert sweep_marker(model, 0, 2) == "subset"
+    assert model.counters[tm.CNT["SUBSET_ERRORS"]] == 1
+    assert model.reg["SUBSET_NEXT"] == 9
+
+
+@pytest.mark.parametrize("count, index, following", [
+    (3, 2, 0), (3, 7, 8), (3, 65534, 65535), (3, 65535, 0), (1, 0, 0),
+    (0, 65534, 65535), (0, 65535, 0), (65535, 65534, 0), (65535, 65535, 0),
+])
+def test_subset_next_wrap(count, index, following):
+    model, _ = pnr_model()
+    model.write_reg(tm.REG["SUBSET_COUNT"], count)
+    model.write_reg(tm.REG["SUBSET_NEXT"], index)
+    start(model)
+    assert sweep_marker(model, index, 0) == "subset"
+    assert model.reg["SUBSET_NEXT"] == following
