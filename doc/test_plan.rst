@@ -160,6 +160,8 @@ ready stalls on the outputs, unless the table says otherwise.
                                   at 2^-10 and the clamped fraction reported
    top_subset_index               markers 7, 8, 65535 and 2 at SUBSET_COUNT = 3, SUBSET_NEXT
                                   read 8, 9, 0 and 0 after their sweeps
+   top_sens_window                sens build, image window bursts answered SLVERR with zero
+                                  data, accumulator written and read after each
    top_throughput_full            full size at RAM latency 2, 20,000 events of the
                                   throughput set and the sweep, no gaps or stalls, every
                                   sweep beat against the model, throughput monitor checked

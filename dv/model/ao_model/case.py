@@ -136,12 +136,20 @@ class Session(ScriptWriter):
         self.emit("mem_wr", "0", name)
 
     def check_image(self):
+        if self.sens:
+            raise CaseError("the sens build has no image window")
         name = self.file_name("image")
         wd.write_mem(self.path(name), self.model.image_beats())
         self.emit("mem_rd", "0", name)
 
     def mem_error(self, write, addr, beats):
-        """A burst that must be answered with SLVERR and change nothing."""
+        """A burst of error beats only, answered with SLVERR and changing
+        nothing. The testbench writes random data, so no beat may reach a
+        window."""
+        kind = "write" if write else "read"
+        if any(answer != (tm.SLVERR, 0)
+               for answer in self.model.mem_read(addr, beats)):
+            raise CaseError("%s burst at %x reaches a window" % (kind, addr))
         if write:
             image, acc = list(self.model.image), list(self.model.acc)
             dirty = self.model.acc_dirty
@@ -149,14 +157,8 @@ class Session(ScriptWriter):
                     image != self.model.image or acc != self.model.acc or \
                     dirty != self.model.acc_dirty:
                 raise CaseError("write burst at %x is not an error" % addr)
-        else:
-            nvox = self.size.nvox
-            inside = all(k < nvox // 16 or
-                         (tm.ACC_BASE >> 5) <= k < (tm.ACC_BASE >> 5) + nvox // 8
-                         for k in range(addr >> 5, (addr >> 5) + beats))
-            if self.model.state == tm.IDLE and inside:
-                raise CaseError("read burst at %x is not an error" % addr)
-        self.emit("mem_wr_err" if write else "mem_rd_err", "%x" % addr, beats)
+        self.emit("mem_wr_err" if write else "mem_rd_err", "%x" % addr,
+                  "%x" % beats)
 
     def check_acc(self):
         name = self.file_name("acc")

@@ -1,5 +1,5 @@
 # =============================================================================
-# host_cases.py : concurrent host traffic and first access after reset
+# host_cases.py : host traffic, first access, sens image window
 # =============================================================================
 from . import case as cs
 from . import events as ev
@@ -262,7 +262,89 @@ def build_reset_first(session, desc):
     cs.finish(session)
 
 
+# -----------------------------------------------------------------------------
+# Sens image window: every beat there is an error beat
+# -----------------------------------------------------------------------------
+def acc_load(session, addr, beats):
+    write_model(session, addr, beats)
+    name = session.file_name("acc_in")
+    wd.write_mem(session.path(name), beats)
+    session.emit("mem_wr", "%x" % addr, name)
+
+
+def acc_readback(session, addr, count):
+    name = session.file_name("acc_part")
+    wd.write_mem(session.path(name), window_of(session, addr, count))
+    session.emit("mem_rd", "%x" % addr, name)
+
+
+def build_sens_window(session, desc):
+    scanner, _ = cs.start(session, desc)
+    model = session.model
+    size = session.size
+    image_beats = size.nvox // 16
+    acc_beats = size.nvox // 8
+    if not session.sens:
+        raise cs.CaseError("the image window is an error window in the sens "
+                           "build only")
+
+    session.comment("accumulator load")
+    acc_load(session, tm.ACC_BASE, acc_pattern(session, acc_beats))
+
+    session.comment("image window writes and reads")
+    spans = [(tm.IMAGE_BASE, 1), (tm.IMAGE_BASE + BEAT_BYTES, 4),
+             (tm.IMAGE_BASE + BEAT_BYTES * (image_beats - 3), 3),
+             (tm.IMAGE_BASE + BEAT_BYTES * PAGE_BEATS, PAGE_BEATS)]
+    for addr, count in spans:
+        session.mem_error(True, addr, count)
+        session.mem_error(False, addr, count)
+    session.rd(tm.STATUS)
+    session.check_acc()
+
+    session.comment("accumulator access right after each error burst")
+    for addr, count in spans:
+        target = tm.ACC_BASE + BEAT_BYTES * int(session.rng.integers(
+            0, acc_beats - 8))
+        session.mem_error(True, addr, count)
+        acc_load(session, target, acc_pattern(session, 8))
+        session.mem_error(False, addr, count)
+        acc_readback(session, target, 8)
+    session.check_acc()
+
+    session.comment("LORs and the sens sweep after the error bursts")
+    session.clear_acc()
+    session.mem_error(True, tm.IMAGE_BASE, 2)
+    session.mem_error(False, tm.IMAGE_BASE, 2)
+    rng = session.rng
+    crystals = scanner.crystals
+    near = model.reg["NEAR_MIN"]
+    words = []
+    for _ in range(desc["events"]):
+        index_a = int(rng.integers(crystals))
+        index_b = (index_a + int(rng.integers(near, crystals - near + 1))) % \
+            crystals
+        mult = int(round(rng.uniform(0.5, 1.5) * (1 << 20)))
+        words.append(wd.event_word(int(rng.integers(scanner.rings)), index_a,
+                                   int(rng.integers(scanner.rings)), index_b,
+                                   0, mult, 0))
+    stream = ev.Stream(0)
+    session.wr(tm.REG["SENS_SCALE"], desc.get("sens_scale", 1 << 30))
+    session.run()
+    session.stream(stream.numbered(words))
+    session.stop()
+    session.check_acc()
+    session.run()
+    session.stream(stream.numbered([cs.marker(session, 0)]))
+    session.wait_out()
+    session.emit("wait_state", STATE["RUN"])
+    session.stop()
+    session.mem_error(True, tm.IMAGE_BASE, 4)
+    session.mem_error(False, tm.IMAGE_BASE, 4)
+    cs.finish(session)
+
+
 BUILDERS = {
     "host_traffic": build_host_traffic,
     "reset_first": build_reset_first,
+    "sens_window": build_sens_window,
 }

@@ -274,24 +274,49 @@ class Model:
     # -------------------------------------------------------------------------
     # Host memory port
     # -------------------------------------------------------------------------
+    def window(self, beat):
+        """Window and beat offset of a beat address, or None outside both.
+        The sens build has no image window."""
+        if not self.sens and beat < self.size.nvox // 16:
+            return "image", beat
+        offset = beat - (ACC_BASE >> 5)
+        if 0 <= offset < self.size.nvox // 8:
+            return "acc", offset
+        return None
+
     def mem_write(self, addr, beats):
         if self.state != IDLE:
             return SLVERR
         error = False
         for k, beat in enumerate(beats):
-            base = (addr >> 5) + k
-            if base < self.size.nvox // 16:
+            place = self.window((addr >> 5) + k)
+            if place is None:
+                error = True
+            elif place[0] == "image":
                 for j, value in enumerate(wd.unpack_beat(beat, 16, 16)):
-                    self.image[16 * base + j] = value
-            elif (ACC_BASE >> 5) <= base < (ACC_BASE >> 5) + self.size.nvox // 8:
-                offset = base - (ACC_BASE >> 5)
+                    self.image[16 * place[1] + j] = value
+            else:
                 for j, value in enumerate(wd.unpack_beat(beat, 32, 8)):
-                    self.acc[8 * offset + j] = value
+                    self.acc[8 * place[1] + j] = value
                     if value:
                         self.acc_dirty = True
-            else:
-                error = True
         return SLVERR if error else OKAY
+
+    def mem_read(self, addr, count):
+        """Response and data of every beat of a read burst."""
+        image = self.image_beats()
+        acc = self.acc_beats()
+        answers = []
+        for k in range(count):
+            place = None if self.state != IDLE else \
+                self.window((addr >> 5) + k)
+            if place is None:
+                answers.append((SLVERR, 0))
+            elif place[0] == "image":
+                answers.append((OKAY, image[place[1]]))
+            else:
+                answers.append((OKAY, acc[place[1]]))
+        return answers
 
     def image_beats(self):
         return wd.voxel_beats(self.image, 16)

@@ -355,3 +355,42 @@ def test_subset_next_wrap(count, index, following):
     start(model)
     assert sweep_marker(model, index, 0) == "subset"
     assert model.reg["SUBSET_NEXT"] == following
+
+
+# -----------------------------------------------------------------------------
+# Host memory port
+# -----------------------------------------------------------------------------
+def test_sens_image_window_is_error():
+    model, _ = pnr_model(sens=True)
+    nvox = model.size.nvox
+    image = list(model.image)
+    model.acc = [3] * nvox
+    beats = [(1 << 256) - 1] * 4
+    for addr in (tm.IMAGE_BASE, tm.IMAGE_BASE + 32 * (nvox // 16 - 4)):
+        assert model.mem_write(addr, beats) == tm.SLVERR
+        assert model.mem_read(addr, 4) == [(tm.SLVERR, 0)] * 4
+    assert model.image == image and model.acc == [3] * nvox
+    assert not model.acc_dirty
+    assert model.mem_write(tm.ACC_BASE + 64, beats[:1]) == tm.OKAY
+    assert model.mem_read(tm.ACC_BASE + 32, 3) == [
+        (tm.OKAY, wd.pack_beat([3] * 8, 32)), (tm.OKAY, beats[0]),
+        (tm.OKAY, wd.pack_beat([3] * 8, 32))]
+    assert model.acc_dirty
+
+
+def test_memory_windows_and_states():
+    model, _ = pnr_model()
+    nvox = model.size.nvox
+    model.acc = list(range(nvox))
+    last_image = tm.IMAGE_BASE + 32 * (nvox // 16 - 1)
+    last_acc = tm.ACC_BASE + 32 * (nvox // 8 - 1)
+    assert model.mem_read(last_image, 2) == [
+        (tm.OKAY, model.image_beats()[-1]), (tm.SLVERR, 0)]
+    assert model.mem_read(last_acc, 2) == [
+        (tm.OKAY, model.acc_beats()[-1]), (tm.SLVERR, 0)]
+    assert model.mem_write(last_image, [0, 0]) == tm.SLVERR
+    assert model.image[-16:] == [0] * 16
+    start(model)
+    assert model.mem_read(tm.ACC_BASE, 2) == [(tm.SLVERR, 0)] * 2
+    assert model.mem_write(tm.IMAGE_BASE, [0]) == tm.SLVERR
+    assert model.image[0] == 1 << 10
