@@ -11,6 +11,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -29,6 +30,7 @@ MACRO_FILES = ["dv/macros/ao_regfile_model.v", "dv/macros/fakeregfile_128x64.v",
 PERF_MONITOR = "dv/perf/ao_perf_monitor.sv"
 CASES = "build/cases"
 TIMEOUT_S = 1800
+OUTPUT_LIMIT = 256 << 20
 
 
 def read_table(path):
@@ -235,15 +237,43 @@ def command(test, build, cases):
                           for p in plusargs))
 
 
+def simulate(cmd, log_path):
+    """Return code and output of one simulation, written to its log as it runs.
+
+    A run whose log passes OUTPUT_LIMIT or whose time passes TIMEOUT_S is
+    stopped and fails, so that a run printing without end can fill neither
+    the memory nor the disk.
+    """
+    with open(log_path, "w") as handle:
+        proc = subprocess.Popen(cmd, shell=True, cwd=ROOT, stdout=handle,
+                                stderr=subprocess.STDOUT, start_new_session=True)
+        start = time.time()
+        while True:
+            try:
+                code = proc.wait(timeout=0.5)
+                break
+            except subprocess.TimeoutExpired:
+                pass
+            over = os.path.getsize(log_path) > OUTPUT_LIMIT
+            if over or time.time() - start > TIMEOUT_S:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                with open(log_path, "rb") as log:
+                    head = log.read(1 << 20).decode(errors="replace")
+                reason = ("output past %d MB" % (OUTPUT_LIMIT >> 20) if over
+                          else "time-out after %d s" % TIMEOUT_S)
+                return 1, head + "\nstopped: %s\n" % reason
+    with open(log_path, errors="replace") as log:
+        return code, log.read()
+
+
 def run(test, build, cases):
     log_path = os.path.join(build, "logs", test["name"] + ".log")
     try:
         cmd = command(test, build, cases)
-        result = subprocess.run(cmd, shell=True, cwd=ROOT, capture_output=True,
-                                text=True, timeout=TIMEOUT_S)
-        text = result.stdout + result.stderr
+        code, text = simulate(cmd, log_path)
         summary = re.findall(r"(\d+) passed, (\d+) failed", text)
-        passed = (result.returncode == 0 and "TEST FAILED" not in text
+        passed = (code == 0 and "TEST FAILED" not in text
                   and ("TEST PASSED" in text
                        or (summary and all(int(f) == 0 and int(p) > 0
                                            for p, f in summary))))
