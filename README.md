@@ -189,23 +189,26 @@ ends, so the CI log gives the breakdown. The run time of the CI command is
 listed in Measured results.
 
 The targets below run outside CI. The run times were measured on a shared
-eight-core machine, most of them while it was loaded well past its cores.
+eight-core machine. The synthesis, layout, equivalence and gate-level times
+are of the shipped RTL, with no more than two other build jobs beside them,
+and the others were mostly taken while the machine was loaded past its
+cores.
 
 | Target | Work | Run time |
 |---|---|---|
 | `make throughput` | kernel throughput at full size, 100,000 events | 21.7 min from a clean build folder beside other jobs |
 | `make throughput-pnr` | kernel throughput at the pnr size, 10,000 events | 12.4 min from a clean build folder beside other jobs |
 | `make throughput-sorter` | sorter throughput under each policy, 318,000 to 333,000 singles each | 6.0 min from an empty build folder on two build jobs |
-| `make synth` | recon build at full size | 7.5 min on a loaded machine, 5.3 GB |
-| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | about 3 min and 2 min |
-| `make synth-sorter` | the whole sorter at its default parameters | 54 s |
+| `make synth` | recon build at full size | 3.5 min on two threads, 4.4 GB |
+| `make synth-pnr`, `make synth-sens-pnr` | recon and sens builds at the pnr size | 101 s and 70 s on two threads |
+| `make synth-sorter` | the whole sorter at its default parameters | 14 s on two threads |
 | `make synth-motion` | the whole motion corrector | 1.3 to 2.1 min on two threads |
 | `make regress SEEDS=N` | `top_long_random` and `sorter_long_random` on N further seeds from 101 | about 1.5 min a seed |
 | `make mutants-all` | every row of the mutation table | 27 min for the kernel rows with four jobs (release 1.1), 56 s for the sorter rows with three, 2.5 min for the motion rows with three |
-| `make pnr`, `make pnr-sens` | kernel builds at the pnr size through layout, from their unit netlists joined | 41.3 min (recon) and 31.0 min (sens) on six threads, one after the other |
-| `make pnr-sorter` | the sorter through layout, from its unit netlists joined | 9.9 min on four threads beside another layout |
-| `make equiv`, `make equiv-sens`, `make equiv-sorter` | every unit against its RTL, then the routed netlist against the joined netlist | unit proofs 9.3 min (recon), 7.8 min (sens) and 130 s (sorter) on two threads; routed proofs 19 s to 67 s |
-| `make gls`, `make gls-sens`, `make gls-sorter` | `top_smoke_4lane`, `sens` and `sorter_smoke` on the routed netlists from unknown values | 5.1 min, 57 s and 4 s |
+| `make pnr`, `make pnr-sens` | kernel builds at the pnr size through layout, from their unit netlists joined | 25.6 min (recon) and 15.1 min (sens) on three threads each, side by side |
+| `make pnr-sorter` | the sorter through layout, from its unit netlists joined | 2.7 min on four threads |
+| `make equiv`, `make equiv-sens`, `make equiv-sorter` | every unit against its RTL, then the routed netlist against the joined netlist | unit proofs 259 s (recon), 211 s (sens) and 51 s (sorter) on two threads; routed proofs 6 s to 31 s |
+| `make gls`, `make gls-sens`, `make gls-sorter` | `top_smoke_4lane`, `sens` and `sorter_smoke` on the routed netlists from unknown values | 114 s, 28 s and 2 s |
 
 The gate-level targets take another netlist by `GLS_NETLIST`, and stop at
 once when no routed netlist exists. The equivalence targets prove the
@@ -225,12 +228,12 @@ measured it.
 | Forward projection at 100:1 contrast after one update, worst event | 2^-10 relative | 7.9e-6 over 7,695 events, 2.8% and 4.7% clamped by FLOOR | `make test` (`top_contrast`) |
 | Image after one subset against float64, inside the FOV | 0.1% RMS | 0.023% (`top_smoke_4lane`) | `make test` |
 | Robustness, 5% of words in every reject class | bit-identical image, exact counters | met | `make test` (`top_rejects_robust`) |
-| Synthesis at full size, layout estimate | 384 MHz | +37 ps slack, 1,034,625 cells, 145,752 registers, 9,229 macros | `make synth` |
-| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | +22 ps slack, 641,612 cells, 109 macros | `make synth-pnr` |
-| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +2 ps slack, 420,474 cells, 82 macros | `make synth-sens-pnr` |
-| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | recon +163.2 ps, sens +195.7 ps, TNS 0 | `make pnr`, `make pnr-sens` |
-| Routed hold slack at BC, pnr size | no negative slack | recon +13.8 ps, sens +13.9 ps | `make pnr`, `make pnr-sens` |
-| Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0 in both builds; recon 752,620 cells at 65.4%, sens 480,514 cells at 44.2% | `make pnr`, `make pnr-sens` |
+| Synthesis at full size, layout estimate | 384 MHz | +75 ps slack, 1,034,343 cells, 145,780 registers, 9,229 macros | `make synth` |
+| Synthesis at the pnr size, recon build, layout estimate | 384 MHz | +35 ps slack, 641,854 cells, 109 macros | `make synth-pnr` |
+| Synthesis at the pnr size, sens build, layout estimate | 384 MHz | +37 ps slack, 417,506 cells, 82 macros | `make synth-sens-pnr` |
+| Routed setup slack at WC, pnr size | no negative slack at 384 MHz | recon +130.7 ps, sens +153.9 ps, TNS 0 | `make pnr`, `make pnr-sens` |
+| Routed hold slack at BC, pnr size | no negative slack | recon +13.4 ps, sens +15.2 ps | `make pnr`, `make pnr-sens` |
+| Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0 in both builds; recon 752,822 cells at 65.4%, sens 484,957 cells at 44.4% | `make pnr`, `make pnr-sens` |
 | Routed netlist equal to the RTL | proved | recon 36 of 36 units, sens 32 of 32, then each routed netlist against its joined netlist | `make equiv`, `make equiv-sens` |
 | `top_smoke_4lane` and `sens` on the routed netlists from unknown values | passes | passed, 7,025 and 5,717 checks | `make gls`, `make gls-sens` |
 | Mutants killed or proved equivalent | every row, at most two waived | every kernel row killed or proved equivalent but M60 and M72, which are waived; M126 killed by the normalizer checker | `make mutants-all` |
@@ -244,10 +247,10 @@ MULT_MAX 4, OPENER_DEPTH 32) are listed below.
 | Singles taken a cycle, energy window open, discard / all / energy | at least 0.95 | 0.970 / 0.970 / 0.968 | `make throughput-sorter` |
 | Outputs and counters against the model | bit for bit | every case of the suite | `make test` |
 | Robustness, 5% of single words in every input reject class | outputs equal to the clean stream's, exact counters | met | `make test` (`sorter_robust`) |
-| Synthesis, layout estimate | 384 MHz | +5 ps slack, 75,204 cells, 19,143 registers, no macro | `make synth-sorter` |
-| Routed setup slack at WC | no negative slack at 384 MHz | +716.5 ps, TNS 0 | `make pnr-sorter` |
-| Routed hold slack at BC | no negative slack | +26.9 ps | `make pnr-sorter` |
-| Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0; 84,161 cells, core 25,566 um2 at 48.7% | `make pnr-sorter` |
+| Synthesis, layout estimate | 384 MHz | +2 ps slack, 75,975 cells, 19,143 registers, no macro | `make synth-sorter` |
+| Routed setup slack at WC | no negative slack at 384 MHz | +760.6 ps, TNS 0 | `make pnr-sorter` |
+| Routed hold slack at BC | no negative slack | +27.4 ps | `make pnr-sorter` |
+| Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0; 84,286 cells, core 25,566 um2 at 48.7% | `make pnr-sorter` |
 | Routed netlist equal to the RTL | proved | 10 of 10 units, then the routed netlist against the joined netlist | `make equiv-sorter` |
 | `sorter_smoke` on the routed netlist from unknown values | passes | passed, 4,200 checks | `make gls-sorter` |
 | Mutants killed or proved equivalent | every row, no waiver left | 30 rows: 29 killed, 1 equivalent | `make mutants-all` |
@@ -288,7 +291,8 @@ belong to the motion corrector: its closure (a throughput target of its own,
 layout, routed proofs and gate level) is not done, its early synthesis
 misses the layout estimate by 9 ps, and six of its 38 mutation rows are
 listed open. The flat synthesis netlists are not proved, because layout
-takes the units joined, which are.
+takes the units joined, which are. The single-scatter simulation engine, the
+third companion block, is not built yet.
 
 ## Tools
 
