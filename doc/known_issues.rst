@@ -33,16 +33,16 @@ known issue and does not fail ``make test``.
         one                                           each synthesized alone and joined under the glue, so that
                                                       the unit proofs cover it and the routed netlist is proved
                                                       against it (``make equiv``). Optimization stops at every
-                                                      unit boundary, so on the release RTL the joined netlist
-                                                      holds 6.2% more cells, 7.8% more registers and 4.1% more
-                                                      area than the flat one in the recon build, and 5.2%, 6.6%
-                                                      and 5.0% more in the sens build. On the RTL of the last
-                                                      finished layout the joined recon netlist routed with 169
-                                                      ps less setup slack at WC than the flat one (+119.7
-                                                      against +288.4 ps) and 2.1 points more utilization. The
-                                                      flat netlist of ``make synth-pnr`` is not laid out and not
-                                                      proved. The whole setup as one unit found no answer within
-                                                      1,800 s, so it is proved as its own units and its glue.
+                                                      unit boundary, so on the shipped RTL the joined netlist
+                                                      holds 6.3% more cells, 7.6% more registers and 3.9% more
+                                                      area than the flat one in the recon build, and 5.9%, 6.5%
+                                                      and 5.1% more in the sens build. On an earlier RTL (commit
+                                                      33fd192) the joined recon netlist routed with 169 ps less
+                                                      setup slack at WC than the flat one (+119.7 against +288.4
+                                                      ps) and 2.1 points more utilization. The flat netlist of
+                                                      ``make synth-pnr`` is not laid out and not proved. The
+                                                      whole setup as one unit found no answer within 1,800 s, so
+                                                      it is proved as its own units and its glue.
    3    Gate level runs one case a build without      ``make gls`` passed ``top_smoke_4lane`` on the routed
         timing                                        recon netlist (7,025 checks) and ``make gls-sens`` passed
                                                       ``sens`` on the routed sens netlist, both of the shipped
@@ -51,16 +51,16 @@ known issue and does not fail ``make test``.
                                                       check and counter deposits are not available on a flat
                                                       netlist.
    4    Ideal-clock timing is negative after          By the synthesis tool's ideal-clock view with fan-out
-        synthesis                                     wires and no buffering, the worst paths of ``make synth-
-                                                      pnr`` are the control state's fan-out to the write masks
-                                                      of the 64 accumulator macros (-474 ps, 4,096 pins), the
-                                                      stepper's weight product (-320 ps), the setup's slope
-                                                      product (-268 ps) and the ratio unit's float multiply
-                                                      (-162 ps). The tool spends spare time on area until its
-                                                      own layout estimate is just met, so these figures move by
-                                                      100 ps or more between runs and serve only to rank paths.
-                                                      The routed figures of ``make pnr`` (+163 ps at WC) and
-                                                      ``make pnr-sens`` (+196 ps) are the measure.
+        synthesis                                     wires and no buffering, the worst paths of ``make
+                                                      synth-pnr`` are the control state's fan-out to the write
+                                                      masks of the 64 accumulator macros (-673 ps, 4,096 pins),
+                                                      the stepper's weight product (-283 ps), the setup's
+                                                      start-position product (-264 ps) and the ratio unit's
+                                                      float multiply (-92 ps). The tool spends spare time on
+                                                      area until its own layout estimate is just met, so these
+                                                      figures move by 100 ps or more between runs and serve only
+                                                      to rank paths. The routed figures of ``make pnr`` (+131 ps
+                                                      at WC) and ``make pnr-sens`` (+154 ps) are the measure.
    5    Per-event accuracy needs FLOOR by the rule    The 2^-10 target holds where FLOOR follows the rule of the
                                                       interface specification, section 6.8, which now asks S >=
                                                       4.8 x 10^-4 n x_max, 125 times below the former 0.06 n
