@@ -199,14 +199,14 @@ clock tree and port buffers.
    ===================== ========================= ========================= ==================== =======
    Target                Required                  Measured                  Make target          State
    ===================== ========================= ========================= ==================== =======
-   Full-size synthesis   synthesized with macros   +37 ps, 1,034,625 cells,  make synth           met
+   Full-size synthesis   synthesized with macros   +75 ps, 1,034,343 cells,  make synth           met
                          and timed at 384 MHz      9,229 macros
-   Recon synthesis, pnr  timed at 384 MHz          +22 ps, 641,612 cells,    make synth-pnr       met
+   Recon synthesis, pnr  timed at 384 MHz          +35 ps, 641,854 cells,    make synth-pnr       met
                                                    109 macros
-   Sens synthesis, pnr   timed at 384 MHz          +2 ps, 420,474 cells,     make synth-sens-pnr  met
+   Sens synthesis, pnr   timed at 384 MHz          +37 ps, 417,506 cells,    make synth-sens-pnr  met
                                                    82 macros
-   Matching loop         two iterations within a   +648 ps (full size),      make synth           met
-                         cycle at 384 MHz          +406 ps (pnr size)        make synth-pnr
+   Matching loop         two iterations within a   +415 ps (full size),      make synth           met
+                         cycle at 384 MHz          +384 ps (pnr size)        make synth-pnr
    Routing               every net routed          0 unrouted nets, 0        make pnr, make       met
                                                    antenna violations, both  pnr-sens
                                                    builds
@@ -214,10 +214,10 @@ clock tree and port buffers.
                                                    both builds               pnr-sens
    Port delays           minimum and maximum on    0 ports without, both     make pnr, make       met
                          every port                builds                    pnr-sens
-   Routed setup, WC      no negative slack at 384  recon +163.2 ps, sens     make pnr, make       met
-                         MHz                       +195.7 ps, TNS 0          pnr-sens
-   Routed hold, BC       no negative slack         recon +13.8 ps, sens      make pnr, make       met
-                                                   +13.9 ps                  pnr-sens
+   Routed setup, WC      no negative slack at 384  recon +130.7 ps, sens     make pnr, make       met
+                         MHz                       +153.9 ps, TNS 0          pnr-sens
+   Routed hold, BC       no negative slack         recon +13.4 ps, sens      make pnr, make       met
+                                                   +15.2 ps                  pnr-sens
    Routed equivalence    routed netlist proved     36 of 36 recon and 32 of  make equiv, make     met
                          equal to the RTL          32 sens units, then each  equiv-sens
                                                    routed netlist against
@@ -228,14 +228,12 @@ clock tree and port buffers.
                          is known after reset
    ===================== ========================= ========================= ==================== =======
 
-The figures are of the shipped RTL, after the stepper's position and TOF
-argument adds were split into halves with a registered carry (one more
-stepper stage) and after the shared CRC-8 leaf and AXI4-Lite front end
-replaced the kernel's own. Layout takes the units of the equivalence check,
-each synthesized alone and joined under the glue of the top. The recon build
-routed on a core of 211,500 um\ :sup:`2` at 65.4% utilization with 752,620
-standard cells and 109 macros, and the sens build on the same die at 44.2%
-with 480,514 cells and 82 macros (Synthesis and Timing, section 5).
+The figures are of the shipped RTL. Layout takes the units of the
+equivalence check, each synthesized alone and joined under the glue of the
+top. The recon build routed on a core of 211,500 um\ :sup:`2` at 65.4%
+utilization with 752,822 standard cells and 109 macros, and the sens build
+on the same die at 44.4% with 484,957 cells and 82 macros (Synthesis and
+Timing, section 5).
 
 3 Coincidence Sorter
 ====================
@@ -281,15 +279,15 @@ the make target that measured it.
                          corrupted in every input  clean stream's, every     (sorter_robust)
                          reject class              counter equal to the
                                                    number injected
-   Synthesis             timed at 384 MHz          +5 ps, 75,204 cells,      make synth-sorter    met
+   Synthesis             timed at 384 MHz          +2 ps, 75,975 cells,      make synth-sorter    met
                                                    19,143 registers
    Routing               every net routed, ports   every net routed, every   make pnr-sorter      met
                          with minimum and maximum  port constrained, 0
                          delays                    antenna violations
    Router DRC            no violation              0 after detailed route    make pnr-sorter      met
-   Routed setup, WC      no negative slack at 384  +716.5 ps worst, TNS 0    make pnr-sorter      met
+   Routed setup, WC      no negative slack at 384  +760.6 ps worst, TNS 0    make pnr-sorter      met
                          MHz
-   Routed hold, BC       no negative slack         +26.9 ps worst            make pnr-sorter      met
+   Routed hold, BC       no negative slack         +27.4 ps worst            make pnr-sorter      met
    Routed equivalence    routed netlist proved     10 of 10 units proved,    make equiv-sorter    met
                          equal to the RTL          then the routed netlist
                                                    against the joined one
@@ -306,11 +304,9 @@ the make target that measured it.
 The layout takes the sorter's units, each synthesized alone and joined under
 the top's glue, so that the unit proofs and the routed proof cover the
 netlist that is laid out. Its core is 25,566 um\ :sup:`2` at 48.7%
-utilization with 84,161 standard cells. The flat netlist of ``make
+utilization with 84,286 standard cells. The flat netlist of ``make
 synth-sorter`` is not proved (Known Issues). The synthesis, layout,
-equivalence and gate-level figures are of the shipped sorter RTL, with the
-shared CRC-8 leaf and AXI4-Lite front end and the pair former's FIFO read
-held inside its six entries.
+equivalence and gate-level figures are of the shipped sorter RTL.
 
 The sorter's proofs run at two inputs and small widths, each with its depth,
 as listed below. Every proved property is also a concurrent assertion in a
@@ -372,9 +368,9 @@ eight-core machine (README, Measured results).
 5 Runs Outside CI
 =================
 
-The targets below run outside CI. The results and run times of this release
-were measured on a fresh clone with an empty home folder, with at most two
-threads on a shared eight-core machine, unless the row says otherwise.
+The targets below run outside CI, on a shared eight-core machine, with two
+threads unless the row says otherwise. The throughput and regression rows
+were measured on a fresh clone with an empty home folder.
 
 .. table:: Targets outside CI
 
@@ -383,30 +379,31 @@ threads on a shared eight-core machine, unless the row says otherwise.
    ================ ============================================ ================= ===================================
    throughput-pnr   throughput at the pnr size, 10,000 events    passed, 8.385     12 min 23 s from a clean build
                                                                                    folder beside other jobs
-   synth-pnr        recon build at the pnr size                  +22 ps            about 3 min
-   synth-sens-pnr   sens build at the pnr size                   +2 ps             about 2 min
-   synth            recon build at the full size                 +37 ps            7 min 31 s, 5.3 GB
+   synth-pnr        recon build at the pnr size                  +35 ps            101 s
+   synth-sens-pnr   sens build at the pnr size                   +37 ps            70 s
+   synth            recon build at the full size                 +75 ps            211 s, 4.4 GB
    regress SEEDS=1  top_long_random on seed 101                  passed            1 min 29 s
    throughput       throughput at the full size, 100,000 events  passed, 11.076    21 min 41 s from a clean build
                                                                                    folder beside other jobs
    mutants-all      new rows M186 to M194 and M126               all killed        one job each; no run of the whole
                                                                                    table in this release
-   pnr              recon build at the pnr size through layout   met, +163.2 ps    41.3 min on six threads
-                                                                 WC, +13.8 ps BC,
+   pnr              recon build at the pnr size through layout   met, +130.7 ps    25.6 min on three threads
+                                                                 WC, +13.4 ps BC,
                                                                  0 DRC
-   pnr-sens         sens build at the pnr size through layout    met, +195.7 ps    31.0 min on six threads
-                                                                 WC, +13.9 ps BC,
+   pnr-sens         sens build at the pnr size through layout    met, +153.9 ps    15.1 min on three threads
+                                                                 WC, +15.2 ps BC,
                                                                  0 DRC
-   equiv            recon units, then routed against joined      36 of 36 units    9.3 min on two threads; routed
-                                                                 and routed proved step 67 s
-   equiv-sens       sens units, then routed against joined       32 of 32 units    7.8 min on two threads; routed
-                                                                 and routed proved step 66 s
-   gls              top_smoke_4lane on the routed recon netlist  passed            5.1 min
-   gls-sens         sens on the routed sens netlist              passed            57 s
+   equiv            recon units, then routed against joined      36 of 36 units    259 s on two threads; routed
+                                                                 and routed proved step 30 s
+   equiv-sens       sens units, then routed against joined       32 of 32 units    211 s on two threads; routed
+                                                                 and routed proved step 31 s
+   gls              top_smoke_4lane on the routed recon netlist  passed            114 s
+   gls-sens         sens on the routed sens netlist              passed            28 s
    ================ ============================================ ================= ===================================
 
-The layouts ran one after the other, each with at most two other build jobs
-on the machine. The equivalence and gate-level runs followed them.
+The two kernel layouts ran side by side from one snapshot of the RTL, with
+at most three other build jobs on the machine, and the synthesis,
+equivalence and gate-level runs followed them.
 ``make gls`` and ``make gls-sens`` need the routed netlist of their build and
 stop at once without it, and ``GLS_NETLIST`` names another netlist.
 
@@ -420,3 +417,7 @@ main ones are listed below.
 * Layout takes the joined unit netlists, which cost cells, registers and
   setup slack against the flat netlist.
 * The per-event accuracy target holds under the FLOOR rule only.
+* TOF_WINDOW must stay within its limits of the Interface Specification,
+  section 6.3, which the register does not enforce.
+* The motion corrector's closure is not done, and the single-scatter
+  simulation engine is not built.
