@@ -419,5 +419,5 @@ main ones are listed below.
 * The per-event accuracy target holds under the FLOOR rule only.
 * TOF_WINDOW must stay within its limits of the Interface Specification,
   section 6.3, which the register does not enforce.
-* The motion corrector's closure is not done, and the single-scatter
-  simulation engine is not built.
+* The motion corrector is not part of this release, and the single-scatter
+  simulation engine, the third companion block, is not built.
