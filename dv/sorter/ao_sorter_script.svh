@@ -13,6 +13,7 @@ class ao_sorter_script;
   string                    dir;
   string                    file;
   int unsigned              line_no;
+  string                    split_next;
   string                    line;
   string                    tokens          [$];
   logic             [127:0] values          [$];
@@ -555,7 +556,7 @@ class ao_sorter_script;
     end
     $fclose(fd);
     sb.note($sformatf("input %0d took %0d words of its feed, going on in %s", index, taken, name));
-    run_file(name);
+    split_next = name;
   endtask
 
   task automatic cmd_end();
@@ -594,37 +595,53 @@ class ao_sorter_script;
   // ---------------------------------------------------------------------------
   // Script
   // ---------------------------------------------------------------------------
+  // A split runs another file of the case folder in place of its line. The
+  // open files are kept on a stack rather than by recursion, because the
+  // coverage simulator corrupts its heap on a recursive task.
   task automatic run(string path);
-    int slash;
+    int          slash;
+    int          fd;
+    int          outer_fd   [$];
+    string       outer_file [$];
+    int unsigned outer_line [$];
 
     slash = -1;
     for (int i = 0; i < path.len(); i++) if (path.getc(i) == 8'h2f) slash = i;
     dir = slash < 0 ? "." : (slash == 0 ? "" : path.substr(0, slash - 1));
-    run_file(slash < 0 ? path : path.substr(slash + 1, path.len() - 1));
-    if (!ended && !broken) sb.fail("script ends without 'end'");
-  endtask
+    split_next = slash < 0 ? path : path.substr(slash + 1, path.len() - 1);
+    fd = 0;
 
-  // A split runs another file of the case folder in place of its line
-  task automatic run_file(string name);
-    int          fd;
-    string       outer_file;
-    int unsigned outer_line;
+    while (!ended && !broken) begin
+      // Descend into a split's file
+      if (split_next != "") begin
+        if (fd != 0) begin
+          outer_fd.push_back(fd);
+          outer_file.push_back(file);
+          outer_line.push_back(line_no);
+        end
+        file       = split_next;
+        split_next = "";
+        line_no    = 0;
+        sb.where   = file;
+        fd         = $fopen(path_of(file), "r");
+        if (fd == 0) begin
+          sb.fail($sformatf("cannot open script %s", path_of(file)));
+          broken = 1'b1;
+          break;
+        end
+      end
 
-    outer_file = file;
-    outer_line = line_no;
-    file       = name;
-    line_no    = 0;
-    sb.where   = file;
+      // Return to the outer file at the end of an inner one
+      if ($fgets(line, fd) == 0) begin
+        $fclose(fd);
+        fd = 0;
+        if (outer_fd.size() == 0) break;
+        fd      = outer_fd.pop_back();
+        file    = outer_file.pop_back();
+        line_no = outer_line.pop_back();
+        continue;
+      end
 
-    fd         = $fopen(path_of(name), "r");
-    if (fd == 0) begin
-      sb.fail($sformatf("cannot open script %s", path_of(name)));
-      broken = 1'b1;
-      return;
-    end
-    while (!ended && !broken && $fgets(
-        line, fd
-    ) != 0) begin
       line_no++;
       split(line, tokens);
       if (tokens.size() == 0) continue;
@@ -635,8 +652,9 @@ class ao_sorter_script;
       sb.where = $sformatf("%s:%0d", file, line_no);
       execute();
     end
-    $fclose(fd);
-    file    = outer_file;
-    line_no = outer_line;
+
+    if (fd != 0) $fclose(fd);
+    foreach (outer_fd[i]) $fclose(outer_fd[i]);
+    if (!ended && !broken) sb.fail("script ends without 'end'");
   endtask
 endclass
