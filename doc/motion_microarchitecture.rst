@@ -201,8 +201,8 @@ specification to every unit in their register formats, RUN as a level
 reg_pose_clear) in the cycle of the CTRL write. The screen takes
 reg_ring_count, reg_crystals and reg_resync_length, and the pose unit takes
 reg_pose_wait and reg_norm_tol. The registers receive the signals below. The
-bit of each counter on the pulse buses is given by the AO_SC_, AO_PC_ and
-AO_FC_ localparams of ``rtl/include/ao_motion_defs.vh``.
+bit of each counter on the pulse buses is given by the ``AO_SC_``, ``AO_PC_``
+and ``AO_FC_`` localparams of ``rtl/include/ao_motion_defs.vh``.
 
 .. table:: Units to ao_motion_regs
 

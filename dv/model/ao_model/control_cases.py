@@ -35,8 +35,8 @@ def bg_burst(session, write, addr, beats, hold, outcome="okay"):
 
 def error_bursts(session, read_addr, write_addr, read_beats=7, write_beats=5):
     """Bursts outside IDLE: SLVERR on every beat and nothing changes."""
-    session.emit("mem_rd_err", "%x" % read_addr, read_beats)
-    session.emit("mem_wr_err", "%x" % write_addr, write_beats)
+    session.emit("mem_rd_err", "%x" % read_addr, "%x" % read_beats)
+    session.emit("mem_wr_err", "%x" % write_addr, "%x" % write_beats)
 
 
 def drain_load(scanner, generator, count):
