@@ -879,6 +879,24 @@ def build_framing(session, desc):
     finish(session)
 
 
+def random_lors(session, scanner, count, mult):
+    """Random LORs at least NEAR_MIN apart in the ring, TOF 0, add 0, with
+    the factor drawn by mult() after the rings."""
+    rng = session.rng
+    crystals = scanner.crystals
+    near = session.model.reg["NEAR_MIN"]
+    words = []
+    for _ in range(count):
+        index_a = int(rng.integers(crystals))
+        index_b = (index_a + int(rng.integers(near, crystals - near + 1))) \
+            % crystals
+        words.append(wd.event_word(int(rng.integers(scanner.rings)),
+                                   index_a,
+                                   int(rng.integers(scanner.rings)),
+                                   index_b, 0, mult(), 0))
+    return words
+
+
 # -----------------------------------------------------------------------------
 # Sens build: backprojection of random LORs and the inverse sweep
 # -----------------------------------------------------------------------------

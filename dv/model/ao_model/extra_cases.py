@@ -242,25 +242,12 @@ def build_sens_limits(session, desc):
     model = session.model
     session.clear_acc()
     rng = session.rng
-    crystals = scanner.crystals
-    near = model.reg["NEAR_MIN"]
     stream = ev.Stream(0)
 
-    def lors(count, mult):
-        words = []
-        for _ in range(count):
-            index_a = int(rng.integers(crystals))
-            index_b = (index_a + int(rng.integers(near, crystals - near + 1))) \
-                % crystals
-            words.append(wd.event_word(int(rng.integers(scanner.rings)),
-                                       index_a,
-                                       int(rng.integers(scanner.rings)),
-                                       index_b, 0, mult(), 0))
-        return words
-
     session.comment("LORs with mult zero between ordinary ones")
-    words = lors(desc["events"], lambda: 0 if rng.integers(2) else
-                 int(round(rng.uniform(0.5, 1.5) * (1 << 20))))
+    words = cs.random_lors(
+        session, scanner, desc["events"],
+        lambda: 0 if rng.integers(2) else int(round(rng.uniform(0.5, 1.5) * (1 << 20))))
     session.wr(tm.REG["SENS_SCALE"], desc.get("sens_scale", 1 << 30))
     session.run()
     session.stream(stream.numbered(words))
@@ -269,7 +256,8 @@ def build_sens_limits(session, desc):
 
     session.comment("scale above the largest mantissa")
     session.wr(tm.REG["ACC_FRAC"], desc.get("high_acc_frac", 63))
-    words = lors(desc["high_events"], lambda: (1 << 24) - 1)
+    words = cs.random_lors(session, scanner, desc["high_events"],
+                           lambda: (1 << 24) - 1)
     session.run()
     session.stream(stream.numbered(words))
     if not model.counters[tm.CNT["ACC_SATURATED"]]:

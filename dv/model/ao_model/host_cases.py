@@ -280,7 +280,6 @@ def acc_readback(session, addr, count):
 
 def build_sens_window(session, desc):
     scanner, _ = cs.start(session, desc)
-    model = session.model
     size = session.size
     image_beats = size.nvox // 16
     acc_beats = size.nvox // 8
@@ -316,17 +315,8 @@ def build_sens_window(session, desc):
     session.mem_error(True, tm.IMAGE_BASE, 2)
     session.mem_error(False, tm.IMAGE_BASE, 2)
     rng = session.rng
-    crystals = scanner.crystals
-    near = model.reg["NEAR_MIN"]
-    words = []
-    for _ in range(desc["events"]):
-        index_a = int(rng.integers(crystals))
-        index_b = (index_a + int(rng.integers(near, crystals - near + 1))) % \
-            crystals
-        mult = int(round(rng.uniform(0.5, 1.5) * (1 << 20)))
-        words.append(wd.event_word(int(rng.integers(scanner.rings)), index_a,
-                                   int(rng.integers(scanner.rings)), index_b,
-                                   0, mult, 0))
+    words = cs.random_lors(session, scanner, desc["events"],
+                           lambda: int(round(rng.uniform(0.5, 1.5) * (1 << 20))))
     stream = ev.Stream(0)
     session.wr(tm.REG["SENS_SCALE"], desc.get("sens_scale", 1 << 30))
     session.run()

@@ -988,6 +988,19 @@ def ahead_run(rng, start):
     return words
 
 
+def next_epoch(shadow, rest, status=False):
+    """RUN again for the words of input 0 not yet taken, then FLUSH."""
+    shadow.expect()
+    shadow.run()
+    shadow.take([rest])
+    shadow.idle()
+    shadow.wait_fed()
+    if status:
+        shadow.read("STATUS")
+    shadow.stop()
+    flush_checked(shadow)
+
+
 def build_flush_ahead(session, desc):
     from .cases import identity
     identity(session)
@@ -1017,13 +1030,7 @@ def build_flush_ahead(session, desc):
         else:
             shadow.comment("the rest after the silent inputs time out")
             shadow.write("TIMEOUT", AHEAD_DRAIN_TIMEOUT, expect=fd.OKAY)
-            shadow.expect()
-            shadow.run()
-            shadow.take([five[taken:]])
-            shadow.idle()
-            shadow.wait_fed()
-            shadow.stop()
-            flush_checked(shadow)
+            next_epoch(shadow, five[taken:])
             shadow.write("TIMEOUT", 0, expect=fd.OKAY)
             shadow.write("STICKY", fd.STICKY_TIMEOUT)
         epoch_checks(shadow)
@@ -1051,14 +1058,7 @@ def build_flush_ahead(session, desc):
         shadow.take([words[:taken]])
         flush_checked(shadow)
         shadow.comment("the %d words left as the next epoch" % (len(words) - taken))
-        shadow.expect()
-        shadow.run()
-        shadow.take([words[taken:]])
-        shadow.idle()
-        shadow.wait_fed()
-        shadow.read("STATUS")
-        shadow.stop()
-        flush_checked(shadow)
+        next_epoch(shadow, words[taken:], status=True)
         epoch_checks(shadow)
 
     session.split(0, range(1, len(words)), run_split, join=False)
