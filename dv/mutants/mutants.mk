@@ -41,8 +41,8 @@ MUTANT_OPEN := M204 M206 M219 M220 M228 M229
 # the lint sink only.
 MUTANT_PROOFS := M34:ao_sweep:beat_wide+row_index+plane_index+row_in_plane
 MUTANT_PROOFS += M40:ao_lane:fwd_outstanding:SENS=1
-# M104: both arms of the maximum are equal when the operands are equal.
-MUTANT_PROOFS += M104:ao_setup_clip:
+# M73, M104: both arms of the maximum are equal when the operands are equal.
+MUTANT_PROOFS += M73:ao_setup_clip: M104:ao_setup_clip:
 # M129, M130: the stage loop of the sens scale is empty at a normalize
 # latency of one.
 MUTANT_PROOFS += M129:ao_lane_scale: M130:ao_lane_scale:
