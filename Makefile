@@ -12,7 +12,7 @@ VENV         := $(CURDIR)/build/venv
 VENV_STAMP   := $(VENV)/installed
 PYTHON       := $(VENV)/bin/python
 VENV_SYSTEM  ?= python3
-VENV_TARGETS := model-test sim-test regress coverage mutants mutants-all mutants-draw \
+VENV_TARGETS := model-test sim-test regress coverage mutants mutants-draw \
                 throughput throughput-pnr gls pnr-report equiv-list equiv-join throughput-sorter \
                 pnr-sorter-report gls-sorter
 

@@ -501,18 +501,25 @@ def prove(row, spec, clean, copy):
     return "equivalent" if result.returncode == 0 else "survived"
 
 
+def print_counts(rows):
+    """Rows of every block and of the whole run, by result."""
+    kinds = ["killed", "equivalent", "waived", "open"]
+    others = sorted({r["result"] for r in rows} - set(kinds))
+    print("%-8s %5s %s" % ("block", "rows", " ".join("%10s" % k for k in kinds + others)))
+    for block in [None] + sorted(BLOCK_MIN) + ["all"]:
+        share = [r for r in rows if block == "all" or block_of(r["unit"]) == block]
+        if share:
+            label = "all" if block == "all" else (block or "ao_kernel")[3:]
+            print("%-8s %5d %s" % (label, len(share), " ".join(
+                "%10d" % sum(r["result"] == k for r in share) for k in kinds + others)))
+
+
 def run(args):
     rows = read_rows()
     if args.only:
         rows = [r for r in rows if r["id"] in args.only.split(",")]
     if args.pending:
         rows = [r for r in rows if r["result"] not in DONE]
-    if args.share:
-        rank = {}
-        for row in sorted(rows, key=lambda r: int(r["id"][1:])):
-            rank[row["id"]] = sum(r["unit"] == row["unit"] for r in rows
-                                  if int(r["id"][1:]) < int(row["id"][1:]))
-        rows = [r for r in rows if rank[r["id"]] < args.share]
     subset = len(rows) < len(read_rows())
     suite = {t["name"]: t for t in run_tests.parse_suite(os.path.join(ROOT, args.suite))}
     build = os.path.join(ROOT, args.build)
@@ -639,10 +646,12 @@ def run(args):
     else:
         done = {r["id"]: r for r in rows}
         write_rows([done.get(r["id"], r) for r in read_rows()])
-    if len(waived) > 2:
-        bad.append("more than two waivers")
-    print("%d killed of %d, not passed: %s" % (
-        sum(r["result"] == "killed" for r in rows), len(rows), " ".join(bad) or "none"))
+    units = {r["id"]: r["unit"] for r in read_rows()}
+    for block in [None] + sorted(BLOCK_MIN):
+        if sum(block_of(units.get(w, "")) == block for w in waived) > 2:
+            bad.append("more than two waivers in %s" % (block or "the kernel"))
+    print_counts(rows)
+    print("not passed: %s" % (" ".join(bad) or "none"))
     still_open = [r["id"] for r in rows if r["result"] == "open"]
     if still_open:
         print("open survivors, listed known issues: %s" % " ".join(still_open))
@@ -664,8 +673,6 @@ def main():
     p.add_argument("--jobs", type=int, default=8)
     p.add_argument("--only", default="", help="ID,ID,... rows to run")
     p.add_argument("--pending", action="store_true", help="rows not yet resolved")
-    p.add_argument("--share", type=int, default=0,
-                   help="the first N rows of every unit")
     p.add_argument("--waive", default="")
     p.add_argument("--open", default="", help="survivors listed as known issues")
     p.add_argument("--prove", default="",

@@ -8,7 +8,6 @@ endif
 PYTHON       ?= python3
 MUTANT_JOBS  ?= 8
 MUTANT_BUILD ?= build/mutants
-MUTANT_SHARE ?= 2
 MUTANT_ARGS  ?=
 
 # -----------------------------------------------------------------------------
@@ -65,19 +64,13 @@ mutant_run    = $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build $
   $(if $(strip $(MUTANT_PROOFS)),--prove $(call mutant_list,$(MUTANT_PROOFS))) \
   $(if $(strip $(MUTANT_OPEN)),--open $(call mutant_list,$(MUTANT_OPEN)))
 
-.PHONY: mutants mutants-all mutants-draw
+.PHONY: mutants mutants-draw
 
 # -----------------------------------------------------------------------------
-# CI share: the first rows of every unit against their tests
+# Every row of the table, or the rows that MUTANT_ARGS picks
 # -----------------------------------------------------------------------------
 # Marked recursive, so that the runner gets make's job server
 mutants:
-	+$(mutant_run) --share $(MUTANT_SHARE) $(MUTANT_ARGS)
-
-# -----------------------------------------------------------------------------
-# Every row of the table
-# -----------------------------------------------------------------------------
-mutants-all:
 	+$(mutant_run) $(MUTANT_ARGS)
 
 # -----------------------------------------------------------------------------
