@@ -444,6 +444,81 @@ def intersect_directed(bench):
     assert bench.seen["identity h"] < 64
 
 
+# Lattice segments on lines of direction (12, 5), (5, 12) and (8, 15), which
+# pass 3/13, 1/13 and 1/17 of a unit inside the default FOV_RADIUS. Each one
+# puts Q - 4 F^2 three units below a rounding boundary of cF and leaves G
+# between zero and a, so one unit more of cF would drop the line.
+FOV_ROUNDING = [
+    ((-5712741, 23178731, 0), (12435687, 30740576, 20 * MM)),
+    ((5712741, -23178731, 0), (-12435687, -30740576, 20 * MM)),
+    ((-15374302, 24443371, 0), (-11492557, 33759559, 20 * MM)),
+    ((-23687801, 5720413, 0), (-18938369, 14625598, 20 * MM)),
+]
+
+
+def intersect_edges(bench):
+    """Lines whose outcome turns on one unit of an intermediate term."""
+    default = st.Geometry()
+    f = default.fov_radius
+
+    # Tangent to the field of view, cF at a rounding
+    bench.group("fov rounding")
+    for a, b in FOV_ROUNDING:
+        dx, dy = b[0] - a[0], b[1] - a[1]
+        cross = dx * a[1] - dy * a[0]
+        assert (f - 1) ** 2 * (dx * dx + dy * dy) < cross * cross <= f * f * (dx * dx + dy * dy)
+        q = (a[0] + b[0]) ** 2 + (a[1] + b[1]) ** 2
+        assert (q - 4 * f * f + (1 << 25)) % (1 << 26) >= (1 << 26) - 4
+        terms = bench.line(a, b, expect="kept")
+        assert 0 <= terms["guard"] < terms["a"]
+    bench.marker()
+
+    # A field of view of zero radius keeps only lines through the axis
+    bench.group("fov zero")
+    bench.config(default._replace(fov_radius=0))
+    bench.line(mm_point(-400, 0, 0), mm_point(400, 0, 30), expect="kept")
+    bench.line(mm_point(-300, -200, 0), mm_point(300, 200, 0), expect="kept")
+    bench.line(mm_point(-400, 1, 0), mm_point(400, 1, 0), expect="miss")
+    # G of a line through the axis is a rounding error, so either outcome
+    bench.line(mm_point(5, -400, 0), mm_point(-5, 400, 0))
+    bench.line(mm_point(-400, -100, 0), mm_point(400, -100, 0), expect="miss")
+    bench.config(default)
+    bench.marker()
+
+    # Segments of 128 mm along an axis, so that a is 2^22 and its reciprocal
+    # starts from a mantissa of exactly 2^31. Far out on the axis h / a is
+    # about 8.1 or 8.6, where one unit of the reciprocal changes the rounding
+    # of v.
+    bench.group("power of two")
+    for centre in (1101, -1101, 1037, -1037):
+        for axis in (0, 1):
+            ends = [[0, 0, 0], [0, 0, 0]]
+            ends[0][axis] = (centre - 64) * MM
+            ends[1][axis] = (centre + 64) * MM
+            terms = bench.line(tuple(ends[0]), tuple(ends[1]), expect="kept")
+            assert terms["a"] == 1 << 22
+            bench.maybe_bubbles(0.3)
+    bench.line(mm_point(-1165, 100, 0), mm_point(-1037, 100, 50), expect="kept")
+    bench.marker()
+    bench.drain()
+
+    # Reset in mid-stream, a word in the first cycle after it
+    bench.group("reset")
+    for a, b in FOV_ROUNDING:
+        bench.line(a, b)
+    bench.reset(3)
+    bench.line(*FOV_ROUNDING[0], expect="kept")
+    bench.marker()
+    bench.line(mm_point(1037, 0, 0), mm_point(1165, 0, 0), expect="kept")
+    bench.drain()
+    for a, b in FOV_ROUNDING[2:]:
+        bench.line(a, b)
+    bench.reset(1)
+    bench.marker()
+    bench.line(mm_point(0, -1165, 0), mm_point(0, -1037, 0), expect="kept")
+    bench.drain()
+
+
 def random_line(rng):
     """Moved endpoints anywhere within reach, at most LENGTH_MAX apart."""
     while True:
@@ -749,13 +824,23 @@ UNITS = {
 }
 
 
+# Directed parts that a case can name in place of its unit's own
+PARTS = {
+    "intersect_edges": intersect_edges,
+}
+
+
 def generate(desc, folder):
     kind, directed, random_part = UNITS[desc["unit"]]
     bench = kind(random.Random(desc["seed"]))
     bench.config(st.Geometry())
-    if desc.get("directed", True):
+    part = desc.get("directed", True)
+    if isinstance(part, str):
+        PARTS[part](bench)
+    elif part:
         directed(bench)
-    random_part(bench, desc.get("random", 0))
+    if desc.get("random", 0):
+        random_part(bench, desc["random"])
     bench.drain()
     return bench.write(folder, desc["name"], {"unit": desc["unit"],
                                               "seed": desc["seed"]})
