@@ -879,10 +879,11 @@ The intersection and re-binning units are the hardest of the motion
 corrector, so each has a testbench of its own (Anchoveta-OSEM Top
 Testbench, section 7). The expected values come from the step functions of
 the model, which are checked to the bit against the model's whole-event path.
-Every case holds a directed part, the same on every seed, and 4,000 random
-words. Words arrive back to back with bubbles between some, markers sit
-between events, and each case resets the unit twice in mid-stream with a word
-in the first cycle after the release. The rows are listed below.
+Every case holds a directed part, the same on every seed, and all cases but
+unit_motion_intersect_edges add 4,000 random words. Words arrive back to back
+with bubbles between some, markers sit between events, and each case resets
+the unit twice in mid-stream with a word in the first cycle after the
+release. The rows are listed below.
 
 .. table:: Motion unit suite
 
@@ -902,6 +903,12 @@ in the first cycle after the release. The rows are listed below.
                                   random poses and random lines within reach, four
                                   geometries, seed 1
    unit_motion_intersect_s2_xinit the same on seed 2, from a random start state
+   unit_motion_intersect_edges    lines tangent to the field of view where Q - 4 F^2 lies
+                                  three units below a rounding boundary of cF and G below
+                                  a, FOV_RADIUS of zero with lines through the axis and
+                                  1 mm beside it, and 128 mm segments along the x and y
+                                  axes (a = 2^22, a power of two) far enough out that h / a
+                                  is 8.1 to 8.6; no random words
    unit_motion_rebin              the in-ring index on both sides of the boundaries at index
                                   0, 1 and N - 1, rings on both sides of the first and last,
                                   bins on both sides of TOF_LIMIT in both signs, saturated
@@ -923,6 +930,7 @@ The results are given below. Every compare of a field counts as one check.
    ============================== ====== ======== ========
    unit_motion_intersect          4,171  43,022   0
    unit_motion_intersect_s2_xinit 4,171  43,025   0
+   unit_motion_intersect_edges    32     562      0
    unit_motion_rebin              4,560  13,396   0
    unit_motion_rebin_s2_xinit     4,560  13,222   0
    ============================== ====== ======== ========
