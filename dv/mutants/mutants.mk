@@ -23,12 +23,10 @@ MUTANT_WAIVERS := M60 M72
 # -----------------------------------------------------------------------------
 # Open survivors, listed in the known issues: reported, but no failure
 # -----------------------------------------------------------------------------
-# M204, M206: the widths and the zero addend of the 4 RADIUS^2 product of the
-# motion intersect; M219, M220: the check product's zero addend and the zero
-# pad of the input of the motion reciprocal; M228, M229: the run length and
-# the expected count loaded by RESYNC in the motion screen, which seeding
-# overwrites before they are read. No test or proof kills them yet.
-MUTANT_OPEN := M204 M206 M219 M220 M228 M229
+# M228, M229: the run length and the expected count loaded by RESYNC in the
+# motion screen, which seeding overwrites before they are read. No test or
+# proof kills them yet.
+MUTANT_OPEN := M228 M229
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
@@ -54,6 +52,12 @@ MUTANT_PROOFS += M167:ao_sorter_merge:ch_mark+g_node?1?.u_node.side_mark
 # M223: the filler above the counters' read slots is truncated to the same
 # zero width whatever its replication count.
 MUTANT_PROOFS += M223:ao_motion_regs:
+# M204: the pieces of the RADIUS square still hold every product, because the
+# operand is 25 bits with a zero sign bit.
+MUTANT_PROOFS += M204:ao_motion_intersect:
+# M220: the pad of the reciprocal input is always shifted out, because the
+# leading one sits at bit IN_W - 1 or below. Proved at the intersect's IN_W.
+MUTANT_PROOFS += M220:ao_motion_recip:value_wide:IN_W=30
 
 mutant_comma := ,
 mutant_empty :=
