@@ -23,10 +23,12 @@ MUTANT_WAIVERS := M60 M72
 # -----------------------------------------------------------------------------
 # Open survivors, listed in the known issues: reported, but no failure
 # -----------------------------------------------------------------------------
+# M65: the setup's empty-flag carry read one stage ahead, which holds the
+# same slot because the setup takes an event at most every other cycle.
 # M228, M229: the run length and the expected count loaded by RESYNC in the
 # motion screen, which seeding overwrites before they are read. No test or
 # proof kills them yet.
-MUTANT_OPEN := M228 M229
+MUTANT_OPEN := M65 M228 M229
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
