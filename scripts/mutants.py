@@ -479,10 +479,26 @@ def prove(row, spec, clean, copy):
             ROOT, "rtl", "include", "ao_size_pnr.vh")).read())
         if name in known and not block_of(module)}
     sizes.update(item.split("=", 1) for item in settings.split("+") if item)
+    # A net given as NET@FLAG is paired only while FLAG is set: both sides get
+    # a kept copy of it, zero while FLAG is clear, in a private copy of the
+    # unit's file. This proves faults on state that is never read before it
+    # is written again.
+    hidden = [item.split("@")[0] for item in nets.split("+") if item]
+    gated = [item.split("@") for item in nets.split("+") if "@" in item]
     script = []
     for side, tree in (("gold", clean), ("gate", copy)):
-        script += ["read_verilog -sv -I %s/rtl/include %s" % (
-                       tree, " ".join(os.path.join(tree, f) for f in files)),
+        sources = [os.path.join(tree, f) for f in files]
+        if gated:
+            unit = os.path.join(tree, "rtl", module + ".v")
+            text = open(unit).read()
+            end = text.rindex("endmodule")
+            taps = "".join("  (* keep *) wire [$bits(%s)-1:0] proof_%s = %s ? %s : 0;\n"
+                           % (net, net, flag, net) for net, flag in gated)
+            private = os.path.join(copy, "proof_%s_%s.v" % (side, module))
+            with open(private, "w") as handle:
+                handle.write(text[:end] + taps + text[end:])
+            sources = [private if path == unit else path for path in sources]
+        script += ["read_verilog -sv -I %s/rtl/include %s" % (tree, " ".join(sources)),
                    "chparam %s %s" % (" ".join("-set %s %s" % item
                                                for item in sorted(sizes.items())), module)
                    if sizes else "",
@@ -490,8 +506,8 @@ def prove(row, spec, clean, copy):
                    "opt_clean", "rename -top %s" % side, "design -stash %s" % side]
     script += ["design -copy-from %s -as %s %s" % (side, side, side) for side in ("gold", "gate")]
     # The mutated nets differ by construction, so they are not paired by name
-    for side in ("gold", "gate") if nets else ():
-        script += ["rename -hide " + " ".join("%s/w:%s" % (side, net) for net in nets.split("+"))]
+    for side in ("gold", "gate") if hidden else ():
+        script += ["rename -hide " + " ".join("%s/w:%s" % (side, net) for net in hidden)]
     script += ["equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple -seq 2",
                "equiv_induct", "equiv_status -assert"]
     with open(os.path.join(copy, "equiv.ys"), "w") as handle:

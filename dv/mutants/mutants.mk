@@ -24,15 +24,14 @@ MUTANT_WAIVERS := M60 M72
 # Open survivors, listed in the known issues: reported, but no failure
 # -----------------------------------------------------------------------------
 # M65: the setup's empty-flag carry read one stage ahead, which holds the
-# same slot because the setup takes an event at most every other cycle.
-# M228, M229: the run length and the expected count loaded by RESYNC in the
-# motion screen, which seeding overwrites before they are read. No test or
-# proof kills them yet.
-MUTANT_OPEN := M65 M228 M229
+# same slot because the setup takes an event at most every other cycle. No
+# test or proof kills it yet.
+MUTANT_OPEN := M65
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
-# left unpaired and the parameters set apart from the pnr size
+# left unpaired, or paired only while a flag is set (NET@FLAG), and the
+# parameters set apart from the pnr size
 # -----------------------------------------------------------------------------
 # M34: the upper bits of beat_wide never reach the bank rotation, which uses
 # bits below X_BITS + Y_BITS + 2 of the beat address only.
@@ -60,6 +59,11 @@ MUTANT_PROOFS += M204:ao_motion_intersect:
 # M220: the pad of the reciprocal input is always shifted out, because the
 # leading one sits at bit IN_W - 1 or below. Proved at the intersect's IN_W.
 MUTANT_PROOFS += M220:ao_motion_recip:value_wide:IN_W=30
+# M228, M229: the motion screen reads its run length and expected count only
+# while seeded, and the word that seeds it writes both, so they are paired
+# only while seeded.
+MUTANT_PROOFS += M228:ao_motion_screen:scr_run_len@scr_seeded_q+scr_run_continues_s1
+MUTANT_PROOFS += M229:ao_motion_screen:scr_expected@scr_seeded_q+scr_gap_s1+scr_behind_s1
 
 mutant_comma := ,
 mutant_empty :=
