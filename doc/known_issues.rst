@@ -91,18 +91,18 @@ known issue and does not fail ``make test``.
                                                       and that the ratio result returns after a fixed latency.
                                                       Those three assumptions and the ratio unit's idle flag are
                                                       checked in simulation only.
-   9    Mutants not killed                            M60 (exponent of a zero product) and M72 (carry buffer
+   9    Mutant rows not killed                        M60 (exponent of a zero product) and M72 (carry buffer
                                                       read past its depth) are waived, because the faulted value
-                                                      is never read. ``ao_setup_recip`` has two mutants, because
-                                                      it has only two distinct lines that a fault can be drawn
-                                                      on.
-   10   CI runs a share of the mutants                ``make mutants`` runs the first two rows of every unit to
-                                                      keep CI short, and ``make mutants-all`` runs the whole
-                                                      table, which no run of this release covered in one piece.
-                                                      Every row of the table has been run on its own test on the
-                                                      shipped RTL or an earlier one and is killed, proved
-                                                      equivalent or waived.
-   11   Setup flop count                              The carried fields of the setup now sit in circular
+                                                      is never read. M65 (the setup's empty-flag carry buffer
+                                                      read one stage ahead) is open. The setup takes an event
+                                                      at most every other cycle, so the stage ahead holds the
+                                                      same slot whenever the read is used, and no test can see
+                                                      it. The proof of the other rows holds from every state in
+                                                      which the paired nets agree, which is not enough here, and
+                                                      a proof from reset has not closed it. ``ao_setup_recip``
+                                                      and ``ao_motion_sat`` have two rows each, because they
+                                                      have only two distinct lines that a fault can be drawn on.
+   10   Setup flop count                              The carried fields of the setup now sit in circular
                                                       buffers (5,847 flops against 9,215 for the delay lines),
                                                       but the multiplies cut into pieces added pipeline flops,
                                                       so the setup holds 19,653 flops against 20,152 before. The
@@ -110,14 +110,14 @@ known issue and does not fail ``make test``.
                                                       Newton step and wider record fields, and the setup has not
                                                       been synthesized since, so its new flop count is not
                                                       known.
-   12   Recorded throughput runs outside CI           The figures of the target come from ``make throughput``
+   11   Recorded throughput runs outside CI           The figures of the target come from ``make throughput``
                                                       (100,000 events at full size, 19.5 minutes from a clean
                                                       build folder on two build jobs) and ``make throughput-
                                                       pnr`` (10,000 events at the pnr size, 14.7 minutes on one
                                                       build job), which CI does not run. ``make test`` checks
                                                       the same target on shorter sets of the same stream,
                                                       ``top_throughput_full`` and ``top_throughput_pnr``.
-   13   Sorter flat netlist not proved                Layout takes the sorter's units, each synthesized alone
+   12   Sorter flat netlist not proved                Layout takes the sorter's units, each synthesized alone
                                                       and joined (83,346 cells), and ``make equiv-sorter``
                                                       proves every unit and the routed netlist against the
                                                       joined one. The flat netlist of ``make synth-sorter``
@@ -126,18 +126,18 @@ known issue and does not fail ``make test``.
                                                       the RTL, on the sorter RTL before the eight-entry group
                                                       buffers, had no answer after 1,577 s of its 3,600 s budget
                                                       and was stopped.
-   14   Sorter gate level runs one case without       ``make gls-sorter`` runs ``sorter_smoke`` only, without
+   13   Sorter gate level runs one case without       ``make gls-sorter`` runs ``sorter_smoke`` only, without
         timing                                        timing (``-nospecify``). Counter deposits land in the
                                                       gate-level shell, so ``sorter_counters`` can't pass on a
                                                       netlist.
-   15   Motion corrector closure not done             The motion corrector is built, specified and tested at its
+   14   Motion corrector closure not done             The motion corrector is built, specified and tested at its
                                                       top, but has no ``make throughput-motion`` target, no
                                                       layout, routed proof or gate-level run, and no release
                                                       notes of its own. Its throughput is measured in ``make
                                                       test`` by ``motion_throughput`` (0.994 words a cycle on
                                                       20,000 events), and its synthesis was run once on an early
                                                       RTL (``make synth-motion``).
-   16   Motion synthesis misses the layout estimate   ``make synth-motion`` misses the synthesis tool's layout
+   15   Motion synthesis misses the layout estimate   ``make synth-motion`` misses the synthesis tool's layout
                                                       estimate of 384 MHz by 9 ps (236,150 cells, 53,857
                                                       registers, 2 macros). The latest path is the pose unit's
                                                       48-bit sum of two squared quaternion parts in one stage,
@@ -147,24 +147,16 @@ known issue and does not fail ``make test``.
                                                       endpoint's transform products rank next. The sum is not
                                                       yet split, and the block has no layout to show whether it
                                                       closes there.
-   17   Motion mutants open                           Of the 38 motion rows M195 to M232, 31 are killed and M223
-                                                      is proved equivalent. M204 and M206 (the 4 RADIUS^2
-                                                      product of the intersect), M219 and M220 (the reciprocal's
-                                                      check product and input pad) and M228 and M229 (the
-                                                      screen's run length and expected count loaded by RESYNC,
-                                                      which seeding overwrites) survive their tests, and the
-                                                      proofs tried for M228 and M229 did not close. They are
-                                                      listed open in the CI share.
-   18   Motion geometry limits rest on reasoning      The widths of a, h, the moved positions and the
+   16   Motion geometry limits rest on reasoning      The widths of a, h, the moved positions and the
                                                       intersection terms were checked against the largest
                                                       scanner under a pose at the norm tolerance only where a
                                                       directed point reaches them. The point in
                                                       ``unit_motion_intersect`` found a 29-bit a too narrow, and
                                                       a is now 30 bits wide. No proof bounds the other terms
                                                       over every legal register setting and pose.
-   19   Single-scatter simulation engine not built    The third companion block of the requirements has no
+   17   Single-scatter simulation engine not built    The third companion block of the requirements has no
                                                       RTL, specification, model or tests yet.
-   20   TOF_WINDOW upper limit is not enforced        The Interface Specification, section 6.3, limits
+   18   TOF_WINDOW upper limit is not enforced        The Interface Specification, section 6.3, limits
                                                       TOF_WINDOW to 2^14 / TOF_SCALE voxels, so that the 40-bit
                                                       TOF argument of the record never wraps on a nonempty
                                                       range. The register takes any value of its field, and a
@@ -172,7 +164,7 @@ known issue and does not fail ``make test``.
                                                       on far lines without a count. A 42-bit argument would
                                                       remove the limit, but it widens the record that the lane
                                                       FIFOs carry.
-   21   Two same-cycle meets have no directed case    A SUBSET_NEXT write in the cycle of the end-of-sweep
+   19   Two same-cycle meets have no directed case    A SUBSET_NEXT write in the cycle of the end-of-sweep
                                                       advance (the write wins) and a RESYNC write with a word in
                                                       the last screen stage (the word is judged by the old
                                                       state) are stated in the Interface Specification, section

@@ -134,11 +134,12 @@ The figures of the verification runs are listed below.
                          exclusions                both blocks
    Cover points          every point of the test   169 of 169, both blocks   make coverage        met
                          plan
-   Mutants               30 one-line faults or     every row killed or       make mutants-all     met
+   Mutants               30 one-line faults or     every row killed or       make mutants         not met
                          more per block, half      proved equivalent but
                          control, every survivor   the two waived (M60,
-                         killed or proved, at most M72); M126 killed by the
-                         two waived                normalizer checker
+                         killed or proved, at most M72) and M65, which
+                         two waived                came back to the table
+                                                   and is open
    Proofs                every task passes at the  45 of 45 tasks, 32 of the make formal          met
                          formal size, each with    kernel and 13 of the
                          its depth                 sorter
@@ -150,10 +151,10 @@ The figures of the verification runs are listed below.
                          further seeds
    ===================== ========================= ========================= ==================== =======
 
-The coverage, proof and CI-share figures come from the CI run on a fresh
+The coverage and proof figures come from the CI run on a fresh
 clone of the release RTL (Anchoveta-OSEM Test Plan, section 6.2). The two
 branch points left are the only ones missed, one in the delayed window and
-one in the input screen. M126, the one survivor
+one in the input screen. M126, the one open survivor
 of release 1.1, is killed by a bound checker of the normalizer, which asserts
 that a zero result has a zero exponent, in ``top_smoke_4lane``, where the
 setup's axis normalizers see zero components.
@@ -295,7 +296,7 @@ the make target that measured it.
                          values, every control     4,200 checks, every
                          output known after reset  ready, valid and irq
                                                    known
-   Mutants               30 rows or more, half     30 rows, 29 killed, 1     make mutants-all     met
+   Mutants               30 rows or more, half     30 rows, 29 killed, 1     make mutants         met
                          control, every row killed proved
                          or proved, the waivers    equivalent
                          counted with the kernel's
@@ -363,7 +364,9 @@ coverage builds.
 Since then CI runs the six targets side by side under one job server
 (``make -j$(nproc) --output-sync=target ci``), with the motion corrector in
 every target, and the whole command passed in 20 min 31 s on the same
-eight-core machine (README, Measured results).
+eight-core machine (README, Measured results). ``make mutants`` now runs
+every row of the mutation table rather than the first two rows of every
+unit, and prints the rows of each block by result.
 
 5 Runs Outside CI
 =================
@@ -385,7 +388,7 @@ were measured on a fresh clone with an empty home folder.
    regress SEEDS=1  top_long_random on seed 101                  passed            1 min 29 s
    throughput       throughput at the full size, 100,000 events  passed, 11.076    21 min 41 s from a clean build
                                                                                    folder beside other jobs
-   mutants-all      new rows M186 to M194 and M126               all killed        one job each; no run of the whole
+   mutants          new rows M186 to M194 and M126 (``--only``)  all killed        one job each; no run of the whole
                                                                                    table in this release
    pnr              recon build at the pnr size through layout   met, +130.7 ps    25.6 min on three threads
                                                                  WC, +13.4 ps BC,

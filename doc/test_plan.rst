@@ -27,7 +27,7 @@ Three further means close the gaps that directed cases leave:
   unit, the screen outcomes and forwarding in both builds, and the slot life
   and completion bound of a lane.
 * A mutation campaign plants one-line faults in copies of the RTL and runs
-  each against its tests (Mutation Campaign, section 1).
+  each against its tests (Anchoveta-OSEM RTL Mutants, section 1).
 
 Line, branch and functional coverage are measured in Verilator over the whole
 suite, as given in section 6.

@@ -135,8 +135,8 @@ Motion corrector:
 
 The kernel and the sorter are release 1.1, and their VERSION registers read
 0x00010001. The motion corrector is built and tested at its top toward
-release 1.2 (VERSION 0x00010002), and its closure (throughput measurement,
-layout and mutation rows) is still open. The kernel is specified in the
+release 1.2 (VERSION 0x00010002), and its closure (throughput measurement
+and layout) is still open. The kernel is specified in the
 Interface Specification and the Microarchitecture, the sorter in the
 Coincidence Sorter Specification and the Coincidence Sorter
 Microarchitecture, and the motion corrector in the Motion Corrector
@@ -163,9 +163,9 @@ in `dv/tests/suite.txt`, with the kernel's accuracy checks, its throughput
 check on 20,000 events at full size and 3,000 at the pnr size, the sorter's
 throughput cases, and the motion corrector's identity sweep, precision and
 throughput cases.
-`make formal` runs the SymbiYosys tasks of `dv/formal`, `make mutants` the CI
-share of the mutation table of `dv/mutants` (the first two rows of every
-unit) and `make coverage` the Verilator coverage runs of the three blocks
+`make formal` runs the SymbiYosys tasks of `dv/formal`, `make mutants` every
+row of the mutation table of `dv/mutants`, with each block's counts by
+result at the end, and `make coverage` the Verilator coverage runs of the three blocks
 against the test plan. Every target also runs alone, and then its runner takes the
 job count that it is given (`JOBS`, `FORMAL_JOBS` or `MUTANT_JOBS`, the
 number of cores by default). Every target takes its Python from a virtual
@@ -204,7 +204,6 @@ cores.
 | `make synth-sorter` | the whole sorter at its default parameters | 14 s on two threads |
 | `make synth-motion` | the whole motion corrector | 1.3 to 2.1 min on two threads |
 | `make regress SEEDS=N` | `top_long_random` and `sorter_long_random` on N further seeds from 101 | about 1.5 min a seed |
-| `make mutants-all` | every row of the mutation table | 27 min for the kernel rows with four jobs (release 1.1), 56 s for the sorter rows with three, 2.5 min for the motion rows with three |
 | `make pnr`, `make pnr-sens` | kernel builds at the pnr size through layout, from their unit netlists joined | 25.6 min (recon) and 15.1 min (sens) on three threads each, side by side |
 | `make pnr-sorter` | the sorter through layout, from its unit netlists joined | 2.7 min on four threads |
 | `make equiv`, `make equiv-sens`, `make equiv-sorter` | every unit against its RTL, then the routed netlist against the joined netlist | unit proofs 259 s (recon), 211 s (sens) and 51 s (sorter) on two threads; routed proofs 6 s to 31 s |
@@ -236,7 +235,7 @@ measured it.
 | Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0 in both builds; recon 752,822 cells at 65.4%, sens 484,957 cells at 44.4% | `make pnr`, `make pnr-sens` |
 | Routed netlist equal to the RTL | proved | recon 36 of 36 units, sens 32 of 32, then each routed netlist against its joined netlist | `make equiv`, `make equiv-sens` |
 | `top_smoke_4lane` and `sens` on the routed netlists from unknown values | passes | passed, 7,025 and 5,717 checks | `make gls`, `make gls-sens` |
-| Mutants killed or proved equivalent | every row, at most two waived | every kernel row killed or proved equivalent but M60 and M72, which are waived; M126 killed by the normalizer checker | `make mutants-all` |
+| Mutants killed or proved equivalent | every row, at most two waived | 130 rows: 120 killed, 7 proved equivalent, M60 and M72 waived, M65 open | `make mutants` |
 
 The coincidence sorter's figures at its default parameters (four inputs,
 MULT_MAX 4, OPENER_DEPTH 32) are listed below.
@@ -253,11 +252,11 @@ MULT_MAX 4, OPENER_DEPTH 32) are listed below.
 | Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0; 84,286 cells, core 25,566 um2 at 48.7% | `make pnr-sorter` |
 | Routed netlist equal to the RTL | proved | 10 of 10 units, then the routed netlist against the joined netlist | `make equiv-sorter` |
 | `sorter_smoke` on the routed netlist from unknown values | passes | passed, 4,200 checks | `make gls-sorter` |
-| Mutants killed or proved equivalent | every row, no waiver left | 30 rows: 29 killed, 1 equivalent | `make mutants-all` |
+| Mutants killed or proved equivalent | every row, at most two waived | 30 rows: 29 killed, 1 proved equivalent | `make mutants` |
 
 The motion corrector's figures at its reset geometry (400 mm radius, 1,024
-crystals, 128 rings) are listed below. Its layout, routed proofs, gate-level
-run and mutation rows are not done yet (Known Issues).
+crystals, 128 rings) are listed below. Its layout, routed proofs and
+gate-level run are not done yet (Known Issues).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -266,6 +265,7 @@ run and mutation rows are not done yet (Known Issues).
 | Throughput, events with time marks and poses ahead of them, output always ready | at least 0.98 words a cycle | 0.994 (20,040 words in 20,168 cycles) | `make test` (`motion_throughput`) |
 | Outputs, counters and registers against the model | bit for bit | every motion case of the suite | `make test` |
 | Synthesis, layout estimate | 384 MHz | missed by 9 ps on the pose unit's 48-bit norm sum, 236,150 cells, 53,857 registers, 2 macros | `make synth-motion` |
+| Mutants killed or proved equivalent | every row, at most two waived | 38 rows: 33 killed, 5 proved equivalent | `make mutants` |
 
 The CI run gives the figures below for all three blocks together.
 
@@ -286,11 +286,11 @@ results and the throughput breakdown.
 The Known Issues document in `doc/` lists every open issue, missed target
 and unbuilt feature with its reason. The kernel and the sorter meet every
 target of their plans, with the routed figures of the shipped RTL, apart
-from the mutation rows M60 and M72, which are waived. The main open items
-belong to the motion corrector: its closure (a throughput target of its own,
-layout, routed proofs and gate level) is not done, its early synthesis
-misses the layout estimate by 9 ps, and six of its 38 mutation rows are
-listed open. The flat synthesis netlists are not proved, because layout
+from the kernel's mutation rows M60 and M72, which are waived, and M65,
+which is open. The main open items belong to the motion corrector: its
+closure (a throughput target of its own, layout, routed proofs and gate
+level) is not done, and its early synthesis misses the layout estimate by
+9 ps. The flat synthesis netlists are not proved, because layout
 takes the units joined, which are. The single-scatter simulation engine, the
 third companion block, is not built yet.
 
