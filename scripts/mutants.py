@@ -37,6 +37,9 @@ WATCHDOG_FACTOR = 3
 # Guessed length of an equivalence proof, which puts its row ahead of the
 # rows that only simulate when there are no run times of an earlier run
 PROOF_GUESS_S = 300
+# A proof from reset names its module as MODULE@reset, and ABC stops it here
+REACH_MARK = "@reset"
+REACH_LIMIT_S = 300
 LOG_TAIL = 1 << 20
 DONE = ("killed", "equivalent", "waived", "open", "no build", "line gone")
 
@@ -467,6 +470,9 @@ def prove(row, spec, clean, copy):
     """Equivalence of a surviving mutant with the clean unit, at the pnr size."""
     module, _, nets = spec.partition(":")
     nets, _, settings = nets.partition(":")
+    reach = module.endswith(REACH_MARK)
+    if reach:
+        module = module[:-len(REACH_MARK)]
     # A unit of a companion block is read from that block's list at its
     # default parameters, because the pnr size is the kernel's
     top = block_of(module) or "ao_recon"
@@ -492,13 +498,56 @@ def prove(row, spec, clean, copy):
     # The mutated nets differ by construction, so they are not paired by name
     for side in ("gold", "gate") if nets else ():
         script += ["rename -hide " + " ".join("%s/w:%s" % (side, net) for net in nets.split("+"))]
-    script += ["equiv_make gold gate equiv", "hierarchy -top equiv", "equiv_simple -seq 2",
-               "equiv_induct", "equiv_status -assert"]
+    script += ["equiv_make gold gate equiv", "hierarchy -top equiv"]
+    if reach:
+        return prove_reach(script, copy)
+    script += ["equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]
     with open(os.path.join(copy, "equiv.ys"), "w") as handle:
         handle.write("\n".join(script) + "\n")
     result = subprocess.run(["yosys", "-q", "-l", "logs/equiv.log", "equiv.ys"], cwd=copy,
                             capture_output=True, text=True)
     return "equivalent" if result.returncode == 0 else "survived"
+
+
+def prove_reach(script, copy):
+    """Equivalence on every run from reset, by ABC's scorr and pdr.
+
+    Every pair of nets is a cut: both copies read the gold net, and the
+    trigger rises when the two drivers of a pair differ. While no pair has
+    differed, the cut copies run as the whole units do, so a trigger that
+    never rises proves the units equal. The run starts after a clock edge
+    with rst_n low, and registers without reset start at zero in both
+    copies. Every input is free after that, rst_n included. A difference,
+    a time-out or an undecided proof leaves the row a survivor."""
+    script += ["equiv_miter -trigger reach equiv", "equiv_remove -gold reach",
+               "delete -port reach/o:* reach/w:trigger %d", "hierarchy -top reach",
+               "sim -clock clk -resetn rst_n -rstlen 2 -n 1 -zinit -w reach",
+               "dffunmap", "techmap", "opt_expr", "opt_clean", "aigmap", "opt_clean",
+               "write_aiger -zinit reach.aig"]
+    with open(os.path.join(copy, "reach.ys"), "w") as handle:
+        handle.write("\n".join(script) + "\n")
+    build = subprocess.run(["yosys", "-q", "-l", "logs/reach.log", "reach.ys"], cwd=copy,
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        return "survived"
+    try:
+        check = subprocess.run(["yosys-abc", "-c", "read_aiger reach.aig; strash; scorr; "
+                                "write_aiger reduced.aig; pdr -T %d" % REACH_LIMIT_S],
+                               cwd=copy, capture_output=True, text=True,
+                               timeout=REACH_LIMIT_S + 60)
+        text = check.stdout + check.stderr + "exit %d\n" % check.returncode
+        # pdr calls a trigger that scorr has already tied to zero undecided
+        with open(os.path.join(copy, "reduced.aig"), "rb") as handle:
+            lines = handle.read().split(b"\n")
+        latches = int(lines[0].split()[3])
+        constant = lines[1 + latches].strip() == b"0"
+        proved = check.returncode == 0 and (
+            constant or re.search(r"^Property proved\.", text, re.M))
+    except (subprocess.TimeoutExpired, OSError, IndexError, ValueError):
+        text, proved = "time-out or no reduced model\n", False
+    with open(os.path.join(copy, "logs", "reach.log"), "a") as handle:
+        handle.write(text + ("proved\n" if proved else "not proved\n"))
+    return "equivalent" if proved else "survived"
 
 
 def run(args):
@@ -669,8 +718,9 @@ def main():
     p.add_argument("--waive", default="")
     p.add_argument("--open", default="", help="survivors listed as known issues")
     p.add_argument("--prove", default="",
-                   help="ID:MODULE:NET+NET[:PARAM=VALUE+...],... survivors to "
-                   "prove equivalent")
+                   help="ID:MODULE[@reset]:NET+NET[:PARAM=VALUE+...],... survivors "
+                   "to prove equivalent, from every state where the pairs agree or "
+                   "with @reset from reset")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
