@@ -55,6 +55,11 @@ MUTANT_PROOFS += M167:ao_sorter_merge:ch_mark+g_node?1?.u_node.side_mark
 # M223: the filler above the counters' read slots is truncated to the same
 # zero width whatever its replication count.
 MUTANT_PROOFS += M223:ao_motion_regs:
+# M228, M229: RESYNC clears the seeded flag, and the run length and expected
+# count are read only while it is set. The in-order word that sets it also
+# loads both, so the value that RESYNC leaves is never read. Proved from reset.
+MUTANT_PROOFS += M228:ao_motion_screen@reset:scr_run_len+scr_run_continues_s1
+MUTANT_PROOFS += M229:ao_motion_screen@reset:scr_expected+scr_gap_s1+scr_behind_s1
 
 mutant_comma := ,
 mutant_empty :=
