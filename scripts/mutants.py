@@ -470,9 +470,11 @@ def prove(row, spec, clean, copy):
     """Equivalence of a surviving mutant with the clean unit, at the pnr size."""
     module, _, nets = spec.partition(":")
     nets, _, settings = nets.partition(":")
-    reach = module.endswith(REACH_MARK)
+    reach, cuts = module.endswith(REACH_MARK), []
     if reach:
         module = module[:-len(REACH_MARK)]
+        cuts = [net[1:] for net in nets.split("+") if net.startswith("!")]
+        nets = "+".join(net for net in nets.split("+") if not net.startswith("!"))
     # A unit of a companion block is read from that block's list at its
     # default parameters, because the pnr size is the kernel's
     top = block_of(module) or "ao_recon"
@@ -500,7 +502,7 @@ def prove(row, spec, clean, copy):
         script += ["rename -hide " + " ".join("%s/w:%s" % (side, net) for net in nets.split("+"))]
     script += ["equiv_make gold gate equiv", "hierarchy -top equiv"]
     if reach:
-        return prove_reach(script, copy)
+        return prove_reach(script, copy, cuts)
     script += ["equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]
     with open(os.path.join(copy, "equiv.ys"), "w") as handle:
         handle.write("\n".join(script) + "\n")
@@ -509,21 +511,27 @@ def prove(row, spec, clean, copy):
     return "equivalent" if result.returncode == 0 else "survived"
 
 
-def prove_reach(script, copy):
+def prove_reach(script, copy, cuts):
     """Equivalence on every run from reset, by ABC's scorr and pdr.
 
     Every pair of nets is a cut: both copies read the gold net, and the
     trigger rises when the two drivers of a pair differ. While no pair has
     differed, the cut copies run as the whole units do, so a trigger that
     never rises proves the units equal. The run starts after a clock edge
-    with rst_n low, and registers without reset start at zero in both
-    copies. Every input is free after that, rst_n included. A difference,
-    a time-out or an undecided proof leaves the row a survivor."""
-    script += ["equiv_miter -trigger reach equiv", "equiv_remove -gold reach",
-               "delete -port reach/o:* reach/w:trigger %d", "hierarchy -top reach",
-               "sim -clock clk -resetn rst_n -rstlen 2 -n 1 -zinit -w reach",
+    with rst_n low, before which registers without reset hold zero in both
+    copies. Every input is free after that, rst_n included, and an x
+    constant reads as zero in both copies. A cut net is driven by a free
+    input, which can only add runs. A difference, a time-out or an undecided
+    proof leaves the row a survivor."""
+    # Merging the logic that both copies share leaves the fault's cone
+    script += ["opt_merge -share_all", "opt_clean",
+               "equiv_miter -trigger reach equiv", "equiv_remove -gold reach",
+               "delete -port reach/o:* reach/w:trigger %d", "hierarchy -top reach"]
+    script += ["select -assert-min 1 reach/w:%s" % net for net in cuts]
+    script += ["cutpoint " + " ".join("reach/w:%s" % net for net in cuts)] if cuts else []
+    script += ["opt_clean", "sim -clock clk -resetn rst_n -rstlen 2 -n 1 -zinit -w reach",
                "dffunmap", "techmap", "opt_expr", "opt_clean", "aigmap", "opt_clean",
-               "write_aiger -zinit reach.aig"]
+               "setundef -zero", "write_aiger -zinit reach.aig"]
     with open(os.path.join(copy, "reach.ys"), "w") as handle:
         handle.write("\n".join(script) + "\n")
     build = subprocess.run(["yosys", "-q", "-l", "logs/reach.log", "reach.ys"], cwd=copy,
@@ -720,7 +728,7 @@ def main():
     p.add_argument("--prove", default="",
                    help="ID:MODULE[@reset]:NET+NET[:PARAM=VALUE+...],... survivors "
                    "to prove equivalent, from every state where the pairs agree or "
-                   "with @reset from reset")
+                   "with @reset from reset, where a net !NET is cut")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
