@@ -60,6 +60,11 @@ MUTANT_PROOFS += M223:ao_motion_regs:
 # loads both, so the value that RESYNC leaves is never read. Proved from reset.
 MUTANT_PROOFS += M228:ao_motion_screen@reset:scr_run_len+scr_run_continues_s1
 MUTANT_PROOFS += M229:ao_motion_screen@reset:scr_expected+scr_gap_s1+scr_behind_s1
+# M65: the setup takes an event at most every other cycle, so the bubble
+# ahead of an event carries its long slot, and the empty flag read one stage
+# late differs only in bubbles, which the output valid masks. The carried
+# flag and the step bounds are cut, because the proof needs no data.
+MUTANT_PROOFS += M65:ao_setup@reset:early_empty_read+*empty_s3?+*empty_s44+u_record.empty_q*+u_carry_empty.cb_rd_*+u_carry_empty.g_read*+!u_carry_empty.cb_wr_data+!u_window.lo_s34+!u_window.hi_s34
 
 mutant_comma := ,
 mutant_empty :=
