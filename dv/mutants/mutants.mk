@@ -23,15 +23,14 @@ MUTANT_WAIVERS := M60 M72
 # -----------------------------------------------------------------------------
 # Open survivors, listed in the known issues: reported, but no failure
 # -----------------------------------------------------------------------------
-# M65: the setup's empty-flag carry read one stage ahead, which holds the
-# same slot because the setup takes an event at most every other cycle. No
-# test or proof kills it yet.
-MUTANT_OPEN := M65
+# None at present
+MUTANT_OPEN :=
 
 # -----------------------------------------------------------------------------
 # Survivors proved equivalent, as ID:MODULE:NETS[:PARAMETERS], with the nets
-# left unpaired, or paired only while a flag is set (NET@FLAG), and the
-# parameters set apart from the pnr size
+# left unpaired and the parameters set apart from the pnr size. A module
+# marked MODULE@reset is proved on every run from reset, with the nets
+# marked !NET cut to free inputs
 # -----------------------------------------------------------------------------
 # M34: the upper bits of beat_wide never reach the bank rotation, which uses
 # bits below X_BITS + Y_BITS + 2 of the beat address only.
@@ -59,11 +58,16 @@ MUTANT_PROOFS += M204:ao_motion_intersect:
 # M220: the pad of the reciprocal input is always shifted out, because the
 # leading one sits at bit IN_W - 1 or below. Proved at the intersect's IN_W.
 MUTANT_PROOFS += M220:ao_motion_recip:value_wide:IN_W=30
-# M228, M229: the motion screen reads its run length and expected count only
-# while seeded, and the word that seeds it writes both, so they are paired
-# only while seeded.
-MUTANT_PROOFS += M228:ao_motion_screen:scr_run_len@scr_seeded_q+scr_run_continues_s1
-MUTANT_PROOFS += M229:ao_motion_screen:scr_expected@scr_seeded_q+scr_gap_s1+scr_behind_s1
+# M228, M229: RESYNC clears the seeded flag, and the run length and expected
+# count are read only while it is set. The in-order word that sets it also
+# loads both, so the value that RESYNC leaves is never read. Proved from reset.
+MUTANT_PROOFS += M228:ao_motion_screen@reset:scr_run_len+scr_run_continues_s1
+MUTANT_PROOFS += M229:ao_motion_screen@reset:scr_expected+scr_gap_s1+scr_behind_s1
+# M65: the setup takes an event at most every other cycle, so the bubble
+# ahead of an event carries its long slot, and the empty flag read one stage
+# late differs only in bubbles, which the output valid masks. The carried
+# flag and the step bounds are cut, because the proof needs no data.
+MUTANT_PROOFS += M65:ao_setup@reset:early_empty_read+*empty_s3?+*empty_s44+u_record.empty_q*+u_carry_empty.cb_rd_*+u_carry_empty.g_read*+!u_carry_empty.cb_wr_data+!u_window.lo_s34+!u_window.hi_s34
 
 mutant_comma := ,
 mutant_empty :=
@@ -71,7 +75,7 @@ mutant_space := $(mutant_empty) $(mutant_empty)
 mutant_list   = $(subst $(mutant_space),$(mutant_comma),$(strip $(1)))
 mutant_run    = $(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS) --build $(MUTANT_BUILD) \
   $(if $(strip $(MUTANT_WAIVERS)),--waive $(call mutant_list,$(MUTANT_WAIVERS))) \
-  $(if $(strip $(MUTANT_PROOFS)),--prove $(call mutant_list,$(MUTANT_PROOFS))) \
+  $(if $(strip $(MUTANT_PROOFS)),--prove '$(call mutant_list,$(MUTANT_PROOFS))') \
   $(if $(strip $(MUTANT_OPEN)),--open $(call mutant_list,$(MUTANT_OPEN)))
 
 .PHONY: mutants mutants-draw
