@@ -93,15 +93,11 @@ known issue and does not fail ``make test``.
                                                       checked in simulation only.
    9    Mutant rows not killed                        M60 (exponent of a zero product) and M72 (carry buffer
                                                       read past its depth) are waived, because the faulted value
-                                                      is never read. M65 (the setup's empty-flag carry buffer
-                                                      read one stage ahead) is open. The setup takes an event
-                                                      at most every other cycle, so the stage ahead holds the
-                                                      same slot whenever the read is used, and no test can see
-                                                      it. The proof of the other rows holds from every state in
-                                                      which the paired nets agree, which is not enough here, and
-                                                      a proof from reset has not closed it. ``ao_setup_recip``
-                                                      and ``ao_motion_sat`` have two rows each, because they
-                                                      have only two distinct lines that a fault can be drawn on.
+                                                      is never read. A proof of M72 from reset, with every carry
+                                                      buffer's write data cut, ended in a time-out after 441 s,
+                                                      and M60 has no proof. ``ao_setup_recip`` and
+                                                      ``ao_motion_sat`` have two rows each, because they have
+                                                      only two distinct lines that a fault can be drawn on.
    10   Setup flop count                              The carried fields of the setup now sit in circular
                                                       buffers (5,847 flops against 9,215 for the delay lines),
                                                       but the multiplies cut into pieces added pipeline flops,

@@ -134,12 +134,11 @@ The figures of the verification runs are listed below.
                          exclusions                both blocks
    Cover points          every point of the test   169 of 169, both blocks   make coverage        met
                          plan
-   Mutants               30 one-line faults or     every row killed or       make mutants         not met
+   Mutants               30 one-line faults or     every row killed or       make mutants         met
                          more per block, half      proved equivalent but
                          control, every survivor   the two waived (M60,
-                         killed or proved, at most M72) and M65, which
-                         two waived                came back to the table
-                                                   and is open
+                         killed or proved, at most M72)
+                         two waived
    Proofs                every task passes at the  45 of 45 tasks, 32 of the make formal          met
                          formal size, each with    kernel and 13 of the
                          its depth                 sorter

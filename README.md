@@ -235,7 +235,7 @@ measured it.
 | Router DRC, antennas, unrouted nets, ports without a minimum or maximum delay | none | 0, 0, 0, 0 in both builds; recon 752,822 cells at 65.4%, sens 484,957 cells at 44.4% | `make pnr`, `make pnr-sens` |
 | Routed netlist equal to the RTL | proved | recon 36 of 36 units, sens 32 of 32, then each routed netlist against its joined netlist | `make equiv`, `make equiv-sens` |
 | `top_smoke_4lane` and `sens` on the routed netlists from unknown values | passes | passed, 7,025 and 5,717 checks | `make gls`, `make gls-sens` |
-| Mutants killed or proved equivalent | every row, at most two waived | 130 rows: 120 killed, 7 proved equivalent, M60 and M72 waived, M65 open | `make mutants` |
+| Mutants killed or proved equivalent | every row, at most two waived | 130 rows: 120 killed, 8 proved equivalent, M60 and M72 waived | `make mutants` |
 
 The coincidence sorter's figures at its default parameters (four inputs,
 MULT_MAX 4, OPENER_DEPTH 32) are listed below.
@@ -286,8 +286,7 @@ results and the throughput breakdown.
 The Known Issues document in `doc/` lists every open issue, missed target
 and unbuilt feature with its reason. The kernel and the sorter meet every
 target of their plans, with the routed figures of the shipped RTL, apart
-from the kernel's mutation rows M60 and M72, which are waived, and M65,
-which is open. The main open items belong to the motion corrector: its
+from the kernel's mutation rows M60 and M72, which are waived. The main open items belong to the motion corrector: its
 closure (a throughput target of its own, layout, routed proofs and gate
 level) is not done, and its early synthesis misses the layout estimate by
 9 ps. The flat synthesis netlists are not proved, because layout
