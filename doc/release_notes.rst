@@ -362,7 +362,7 @@ coverage builds.
 
 Since then CI runs the six targets side by side under one job server
 (``make -j$(nproc) --output-sync=target ci``), with the motion corrector in
-every target, and the whole command passed in 20 min 31 s on the same
+every target, and the whole command passed in 18 min 31 s on the same
 eight-core machine (README, Measured results). ``make mutants`` now runs
 every row of the mutation table rather than the first two rows of every
 unit, and prints the rows of each block by result.

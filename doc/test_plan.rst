@@ -536,7 +536,7 @@ No bin was missed and none is excluded. With the 37 bins of the sorter
 219 of 219.
 
 The whole CI run, in which coverage runs beside the other targets, took
-20 min 31 s on the 8-core machine.
+18 min 31 s on the 8-core machine.
 
 7 Not Yet Tested
 ================

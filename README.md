@@ -274,7 +274,7 @@ The CI run gives the figures below for all three blocks together.
 | Line and branch coverage of the RTL, after listed exclusions | 90% | 100.0% of 2,786 lines (one missed), 99.8% of 1,234 branches | `make coverage` |
 | Test plan cover points | all | 219 of 219 | `make coverage` |
 | Proofs at the formal sizes | all | 50 of 50 tasks, 32 of the kernel, 13 of the sorter and 5 of the motion corrector | `make formal` |
-| CI command on a fresh clone, empty home folder | aim of 30 min | 20 min 31 s on eight cores, passed (lint 34 s, elab 2 s, test 10.5 min, formal 11.9 min, mutants 14.0 min, coverage 20.4 min, side by side); about 65 min estimated on two cores from the 7,650 s of job time | `.ci/run` |
+| CI command on a fresh clone, empty home folder | aim of 30 min | 18 min 31 s on eight cores, passed (lint 16 s, elab 1 s, test 7.8 min with 294 model tests and 135 of 135 suite tests, formal 7.4 min, mutants 15.1 min for all 198 rows, coverage 18.4 min, side by side); about 62 min estimated on two cores from the 7,390 s of job time | `.ci/run` |
 
 The Release 1.1 Notes give the source of every figure, the Synthesis and
 Timing notes in `syn/` the counts, paths and layout state of both blocks, and
